@@ -1,0 +1,122 @@
+// Shared widths, limits and register map of Nantahala-ATS
+package nat_pkg;
+
+  // Release sizes
+  localparam int unsigned NUM_PORTS = 8;
+  localparam int unsigned QUEUES_PER_PORT = 16;
+  localparam int unsigned NUM_STREAMS = 1024;
+  localparam int unsigned NUM_GROUPS = 128;
+  localparam int unsigned NUM_DESCRIPTORS = 4096;
+
+  // Field widths
+  localparam int unsigned TIME_W = 48;
+  localparam int unsigned TIME_FRAC_W = 16;
+  localparam int unsigned EPOCH_W = 16;
+  localparam int unsigned BUFFER_W = 16;
+  localparam int unsigned LENGTH_W = 14;
+  localparam int unsigned CLASS_W = 1;
+  localparam int unsigned NUM_CLASSES = 2;
+  localparam int unsigned RATE_W = 38;
+  localparam int unsigned RATE_FRAC_W = 24;
+  localparam int unsigned BURST_W = 24;
+  localparam int unsigned E2F_W = 46;
+  localparam int unsigned MRT_W = 28;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned SWEEP_INTERVAL_W = 20;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  typedef logic [TIME_W-1:0] timestamp_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [BUFFER_W-1:0] buffer_t;
+  typedef logic [LENGTH_W-1:0] length_t;
+  typedef logic [RATE_W-1:0] rate_t;
+  typedef logic [BURST_W-1:0] burst_t;
+  typedef logic [E2F_W-1:0] e2f_t;
+  typedef logic [MRT_W-1:0] mrt_t;
+  typedef logic [COUNTER_W-1:0] counter_t;
+
+  // Time limits, in time LSB (2^-16 ns)
+  localparam timestamp_t HALF_RANGE = timestamp_t'(1) << 47;
+  localparam timestamp_t ARRIVAL_WINDOW = timestamp_t'(1) << 40;
+  localparam timestamp_t PENDING_WINDOW = (timestamp_t'(1) << 44) + (timestamp_t'(1) << 40);
+  localparam logic [63:0] E2F_MAX = 64'd1 << 45;
+
+  // Stream command operations
+  typedef enum logic [1:0] {
+    STREAM_OP_READ = 2'd0,
+    STREAM_OP_WRITE = 2'd1,
+    STREAM_OP_ENABLE = 2'd2,
+    STREAM_OP_DISABLE = 2'd3
+  } stream_op_e;
+
+  // Error codes of refused register accesses
+  typedef enum logic [7:0] {
+    ERROR_NONE = 8'd0,
+    ERROR_QMAP_PORT = 8'd1,
+    ERROR_QMAP_OWNED = 8'd2,
+    ERROR_E2F_RANGE = 8'd3,
+    ERROR_MRT_RANGE = 8'd4,
+    ERROR_RATE_ZERO = 8'd5,
+    ERROR_STREAM_RANGE = 8'd6,
+    ERROR_NOT_CONFIGURED = 8'd7,
+    ERROR_ADDRESS = 8'd8,
+    ERROR_STROBE = 8'd9,
+    ERROR_GROUP_RANGE = 8'd10,
+    ERROR_QUEUE_RANGE = 8'd11
+  } error_code_e;
+
+  // Register map (byte addresses)
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CONTROL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_SWEEP_INTERVAL = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_POOL_FREE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_COMMAND = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_RATE_LO = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_RATE_HI = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_BURST = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_CONFIG = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_E2F_LO = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_E2F_HI = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_BUCKET_LO = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_BUCKET_HI = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_PASS = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_DISCARD = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNT_UNCONFIGURED = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNT_UNMAPPED = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNT_ARRIVAL = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNT_POOL = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] REG_GROUP_MRT_BASE = 12'h400;
+  localparam logic [APB_ADDR_W-1:0] REG_QMAP_BASE = 12'h600;
+  localparam logic [APB_ADDR_W-1:0] REG_QUEUE_OCCUPANCY_BASE = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] REG_QUEUE_OWNER_BASE = 12'hA00;
+
+  localparam logic [31:0] ID_VALUE = 32'h4E41_5453;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [SWEEP_INTERVAL_W-1:0] SWEEP_INTERVAL_RESET = 20'd1024;
+
+  // Field positions
+  localparam int unsigned CONTROL_GATE_ENABLE_BIT = 0;
+  localparam int unsigned CONTROL_GATE_FORCE_BIT = 1;
+  localparam int unsigned COMMAND_OP_LSB = 16;
+  localparam int unsigned CONFIG_ENABLE_BIT = 16;
+  localparam int unsigned CONFIG_CONFIGURED_BIT = 31;
+  localparam int unsigned QMAP_VALID_BIT = 31;
+  localparam int unsigned OWNER_VALID_BIT = 31;
+  localparam int unsigned OWNER_INGRESS_LSB = 4;
+  localparam int unsigned OWNER_EGRESS_LSB = 8;
+
+  // Modular time order: a is at or before b
+  function automatic logic time_at_or_before(timestamp_t a, timestamp_t b);
+    timestamp_t difference;
+    difference = b - a;
+    return difference < HALF_RANGE;
+  endfunction
+
+  function automatic int unsigned width_of(int unsigned count);
+    return (count > 1) ? $clog2(count) : 1;
+  endfunction
+
+endpackage

@@ -17,7 +17,6 @@ package nat_pkg;
   localparam int unsigned CLASS_W = 1;
   localparam int unsigned NUM_CLASSES = 2;
   localparam int unsigned RATE_W = 38;
-  localparam int unsigned RATE_FRAC_W = 24;
   localparam int unsigned BURST_W = 24;
   localparam int unsigned E2F_W = 46;
   localparam int unsigned MRT_W = 28;
@@ -99,7 +98,7 @@ package nat_pkg;
 
   // Field positions
   localparam int unsigned CONTROL_GATE_ENABLE_BIT = 0;
-  localparam int unsigned CONTROL_GATE_FORCE_BIT = 1;
+  localparam int unsigned CONTROL_GATE_TEST_BIT = 1;
   localparam int unsigned COMMAND_OP_LSB = 16;
   localparam int unsigned CONFIG_ENABLE_BIT = 16;
   localparam int unsigned CONFIG_CONFIGURED_BIT = 31;

@@ -10,7 +10,10 @@ interface nat_enqueue_if #(
 
   // No ready: the scheduler holds a descriptor credit for every enqueue
   logic valid;
+  // The C++ word only matters to generated model code, which renames it
+  /* verilator lint_off SYMRSVDWORD */
   logic [QUEUE_W-1:0] queue;
+  /* verilator lint_on SYMRSVDWORD */
   buffer_t buffer;
   length_t length;
   logic [STREAM_W-1:0] stream;

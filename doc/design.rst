@@ -1,0 +1,453 @@
+=====================
+Nantahala-ATS design
+=====================
+
+Nantahala-ATS shapes the critical traffic of an eight-port switch with the
+IEEE 802.1Qcr algorithm. For every frame copy the relay hands us a descriptor.
+We run the stream's token bucket in a read-modify-write pipeline, give the frame
+an eligibility time or drop it, link the descriptor into one of 128 shared queues
+and offer each queue head to its port when local time gets there. The frame data
+stays in the switch's buffer, and we only ever see its pointer.
+
+The whole block runs on one 480 MHz clock with one synchronous reset. The
+behaviour at the ports and registers is defined in the interface specification,
+and this document explains how we get there.
+
+
+Block diagram
+=============
+
+.. code-block:: text
+
+                        +--------------------------------------------------+
+    APB4 -------------->| nat_regs: settings, qmap and owners, group mrt,  |
+                        | stream staging, counters, e2f multiplier         |
+                        +----+-----------+-------------+-------------------+
+                     commands|    qmap,  |mrt          |counters, occupancy
+                             v           v             |
+    relay --> ingress FIFO --> nat_sched: S0 S1 S2 S3 S4 S5 A B W
+                                   |  stream RAM       |   |
+                                   |  (4 macros)       |   +--> release FIFO --> release port
+                                   |                   |
+                               nat_group: group RAM <--+
+                                                       |
+                                         credited enqueue
+                                                       v
+                              nat_desc: data RAM (2 banks), link RAM, free lists
+                                   |  head installs           ^ accepts
+                                   v                          |
+                              nat_egress: head registers, age matrices, offers --> 16 offers
+                                   ^   |
+                                   |   v
+                              nat_watch: earliest pending head per port and class
+
+    local_time --> nat_power: now, epoch, sweeper, gating policy --> every unit
+
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Unit
+     - Module
+     - Job
+   * - Registers
+     - ``nat_regs``
+     - APB4 slave. Holds the settings, the qmap and owner tables, the group
+       residence times, the stream staging registers and the global counters.
+       Checks the allocation rules and computes the empty-to-full duration
+       before a stream write goes to the pipeline.
+   * - Scheduler
+     - ``nat_sched``
+     - Ingress FIFO, the stream RAM and the bucket pipeline. Turns frames,
+       stream commands and sweeps into tokens, one every two cycles, keeps the
+       descriptor credits and the release FIFO.
+   * - Group state
+     - ``nat_group``
+     - Group eligibility times in a RAM with valid flags in flops, served to the
+       pipeline with its own forwarding.
+   * - Descriptor manager
+     - ``nat_desc``
+     - Linked-list queues over the shared descriptor pool, one enqueue and one
+       dequeue per cycle, head fetch and install.
+   * - Eligibility watch
+     - ``nat_watch``
+     - Earliest pending head of every port and class, one comparator per port.
+   * - Egress selection
+     - ``nat_egress``
+     - Head registers of all queues, ordering of eligible heads, strict
+       priority and the 16 offer registers.
+   * - Power and sweeper
+     - ``nat_power``
+     - Registers local time and counts its wraps, runs the sweeper and sets the
+       clock-gate policy.
+
+Units talk through SystemVerilog interfaces with modports, and the top,
+``nat_ats``, only wires them to the flat ports. Widths, field types, limits and
+the register map live in ``nat_pkg``. Every RAM and clock gate goes through the
+wrappers in ``rtl/lib``.
+
+
+Time arithmetic
+===============
+
+All times are 48-bit nanoseconds with 16 fractional bits, so the counter wraps
+every 4.3 s and we compare times modulo 2^48. One time is at or before another
+when their difference, taken modulo 2^48, is below 2^47. That is only meaningful
+while the two times are less than 2.15 s apart, and most of the design exists to
+keep every compare inside that window. The arrival window (2^40 LSB, 16.8 ms),
+the largest ``e2f`` (2^45 LSB, 0.54 s), the largest residence time (just under
+2^44 LSB) and the sweeper all serve that purpose.
+
+``nat_power`` registers ``local_time`` once and hands ``now`` to every unit, so
+no unit sees the raw input. Next to it runs a 16-bit epoch that counts the wraps
+of ``now``. The scheduler attaches an epoch to every eligibility time it hands to
+the descriptor manager, picked so that ``{epoch, time}`` lies within 2^47 of
+``{now_epoch, now}``. Queue heads can then be compared with local time over 64
+bits, which matters after a port has been stalled for seconds.
+
+The multiply is 14 x 38 bits for the recovery duration ``L`` and runs over two
+stages. Stage S3 forms the partial products, reduces them in a carry-save tree and
+adds the rounding constant 2^8 - 1, and stage S4 does the final carry-propagate
+add and drops the low 8 bits. The empty-to-full duration is computed once per
+stream write in ``nat_regs`` by a small sequential multiplier, under APB wait
+states, because that is not a throughput path.
+
+We round every time later, never earlier. ``L`` rounds up and ``e2f`` rounds down,
+so the hardware behaves like an exact bucket fed slightly longer frames with a
+slightly smaller burst. Its output therefore conforms to the exact (b, r) curve,
+which is the invariant the customer checks, and the cost is under one LSB per
+frame. At 10 Gb/s with 64-byte frames one LSB is 0.3 ppm of the frame spacing.
+Firmware rounds ``ns_per_bit`` up for the same reason, which costs at most
+0.6 ppm at 0.1 ns per bit, so the released rate stays within 1 ppm of what was
+asked for.
+
+
+Scheduler
+=========
+
+Tokens
+------
+
+The ingress FIFO holds eight descriptors, enough to keep ``in_ready`` high
+through the bursts that eight ports at line rate produce. The scheduler takes a
+token every second cycle, because the stream RAM is single-ported and each token
+reads and later writes its row. A token is a frame, a stream command from the
+registers or a sweep. Frames take priority, a sweep gets in once it is urgent,
+and a command gets in once no older token of its stream is still in flight.
+Younger tokens of that stream then wait for the command's write-back. Commands
+and sweeps are rare, so this costs nothing measurable.
+
+The configured and enable flags of every stream are kept in flops (two bits per
+stream) next to the RAM. Stage S0 can then reject a frame of an unconfigured or
+disabled stream without a RAM read, and a row that was never written is never
+read into the datapath. RAM contents are not reset.
+
+Every token reserves a slot in the 16-entry release FIFO at S0, and S0 stalls
+when none is free. Past S0 the pipeline never stalls, which keeps the forwarding
+simple and makes the length of the pipeline a constant. ``nat_regs`` relies on
+that constant for qmap writes. When a qmap entry changes, the scheduler drops
+``lookups_settled`` for exactly as many cycles as a frame needs from its S0
+lookup to its enqueue or release, and the APB write completes when it rises
+again.
+
+Stages
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Stage
+     - Work
+   * - S0
+     - FIFO head, flag check, qmap lookup, copy detection, release slot
+   * - S1
+     - stream RAM read, arrival window check against ``now``
+   * - S2
+     - stream row registered
+   * - S3
+     - group RAM read, residence time lookup, multiply stage 1
+   * - S4
+     - multiply stage 2 gives ``L``, ``a + (mrt << 16)``, ``a - e2f``, length check
+   * - S5
+     - ``D = L - e2f`` (0 for a burst-long frame), ``2L - e2f``, ``a + D`` as
+       ``(a - e2f) + L``
+   * - A
+     - ``S = B + L``, ``F = B + e2f``, ``B + (2L - e2f)``, ``G + D``,
+       ``max(a, G)``, ``G`` against ``a + mrt``
+   * - B
+     - ``E = max(max(a, G), S)``, ``max(a, G)`` against ``F``, ``S`` against
+       ``a + mrt``, descriptor credit, keep decision, new ``B`` and ``G``,
+       counter increments
+   * - W
+     - stream and group write-back, enqueue or release
+
+The trick is that only stages A and B depend on ``B`` and ``G``. Everything else
+is worked out ahead, so each stage holds one 48-bit add or compare plus muxes.
+The new bucket time in the late branch is ``E + D``, and since ``E`` is one of
+``a``, ``G`` or ``S`` we compute all three sums early (``a + D`` in S5, ``G + D``
+and ``S + D = B + (2L - e2f)`` in A) and only select in B. The residence check
+splits the same way: ``E`` is within ``a + mrt`` exactly when both ``max(a, G)``
+and ``S`` are, and ``a`` always is.
+
+Forwarding
+----------
+
+A token can be two cycles behind the previous one, so its RAM read may be stale.
+We forward on two keys separately. ``B`` and the counters come from the youngest
+older token of the same stream, and ``G`` comes from the youngest older token of
+the same group. When that token is exactly two cycles ahead, the value comes
+from stage B's output registers. Otherwise it comes from a short history of
+tokens between their RAM read and their write-back. Matching stream and group
+separately matters, because two streams can share a group while keeping their
+own buckets. A sweep's group key is the group it sweeps, not the stream's.
+
+``nat_group`` follows the same idea. Its read in S3 travels down a copy of the
+pipeline to stage A, and each write-back on the way replaces the time if it is
+for the same group, with a final bypass from a write in the same cycle.
+
+Multicast copies
+----------------
+
+802.1Qcr charges a bucket once per received frame, but the relay sends one
+descriptor per copy. S0 recognizes a copy by its stream, buffer pointer and
+arrival time, which match the previous frame descriptor. The pipeline keeps a
+small chain state for the current frame. Once a copy has charged the bucket or
+failed the burst or residence check, the chain is resolved, and later copies
+take its eligibility time and verdict without touching ``B`` or ``G``. Each copy
+still does its own qmap lookup and takes its own descriptor credit, so one port
+without a queue or a full pool only affects that copy.
+
+Credits and discards
+--------------------
+
+The scheduler holds a credit counter that starts at the pool size. A frame is
+kept at stage B only if a credit is free, and the credit goes back when the
+descriptor manager frees the index. The descriptor manager can therefore never
+refuse an enqueue, which is why the enqueue interface has no ready. A discarded
+frame leaves ``B`` and ``G`` untouched in the same stage that would have written
+them, before any younger token can pick them up through forwarding.
+
+
+Descriptor manager
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Structure
+     - Organization
+   * - queue state
+     - head index, tail index and count of each queue in flops
+   * - data RAM
+     - 4,096 words of 104 bits (buffer 16, length 14, stream 10, time 48,
+       epoch 16), two single-port banks of 2,048
+   * - link RAM
+     - 1,024 words holding four 12-bit links each, 1R1W with a lane mask
+   * - free lists
+     - one per bank, a FIFO of freed indices in a 1R1W register file plus a
+       counter of never-used indices
+
+The fresh-index counter hands out indices that were never used, so reset needs no
+pass that fills the free lists. An enqueue takes its index from the bank that
+this cycle's data read does not use, and falls back to waiting a cycle for the
+read if the other bank is empty. A frame for an empty queue skips the data RAM and
+is installed straight into the head registers on lane 1 of the head bus.
+Otherwise we write the data word and ``link[tail]``.
+
+When a head is accepted, its queue's bit is set in a 128-bit pending-dequeue mask.
+Every queue can have one accepted head waiting, so a FIFO of accepts would have to
+be as deep as the number of queues anyway. One dequeue per cycle is served
+round-robin from the mask. It frees the head index, returns a credit and, if the
+queue holds more, reads ``link[head]`` and in the next cycle the successor's data
+word, which is installed on lane 0. We read the link at dequeue time rather than
+at install time, because the successor of a queue's last frame only exists once
+the next frame arrives. When an enqueue and a dequeue hit the same queue in one
+cycle, the dequeue goes first, and bypasses carry the enqueue's link write to the
+dequeue's link read and the enqueue's descriptor to the install.
+
+
+Watch and egress
+================
+
+Every queue head sits in ``nat_egress`` with its eligibility time, epoch and
+payload, and two flags, valid and eligible. At install we take the 64-bit
+difference between the head's ``{epoch, time}`` and ``{now_epoch, now}``. The
+head is pending when that difference lies in (0, 2^44 + 2^40], which covers
+every time the scheduler can assign, and due otherwise. A due head is marked
+eligible at once.
+
+Pending heads go to ``nat_watch``, which keeps for each port and each class the
+earliest pending head (armed, with a valid bit) and the next one (staged). The
+armed time reloads only when that earliest head changes, and the valid bit drops
+on any change of the pending set until the new earliest head is known, so a time
+that has already fired can never mark a second head. Each port has one 48-bit
+comparator, which checks class 1 and class 0 in alternate cycles. When the armed
+head is reached it is marked eligible and the staged head moves up. Pending heads
+are all within 2^44 + 2^40 of local time, so these compares never meet the
+wrap.
+
+Eligible heads are ordered by the cycle in which they were marked, ties going to
+the lower queue index. Each port keeps a 16 x 16 age matrix for that, which
+needs no time compare at all. Ordering eligible heads by time would break after a
+long stall, because three times more than 2^47 apart have no oldest among them.
+
+For each port and class the oldest eligible head of that class goes into the
+offer register. Class 1 wins. A class 0 offer is made only in a cycle whose latest
+class 1 check found nothing due, and never while the port has an eligible class 1
+head. Offers are not sticky. When an offer is taken, the head is invalidated at
+once, its offer is idle in the next cycle and the queue's bit goes into the
+pending-dequeue mask.
+
+From a crossing to an offer, we spend one cycle registering local time, up to two
+for the class's turn at the comparator and the compare, and one to select into
+the offer register. That leaves margin inside the 6-cycle bound. When several
+heads of one port fall due together they are marked one at a time, so the bound
+is defined per head while the port keeps taking nothing else.
+
+
+Registers
+=========
+
+Plain registers are decoded in the setup cycle and answered from flops, so they
+complete without a wait state. A stream command goes through the staging
+registers. Its write holds ``pready`` low through the ``e2f`` multiply, the wait
+for a pipeline slot and the token's write-back, and the response carries the row
+for a READ. A qmap write checks the allocation rules in one cycle, updates the
+qmap and owner tables and then waits for ``lookups_settled``. Refusals answer
+with ``pslverr`` and leave their code in the status register.
+
+
+Sweeper
+=======
+
+A stream that goes quiet leaves its bucket-empty time behind, and a quiet group
+leaves its eligibility time behind. After 2.15 s those times would wrap round in
+the modular order and look like the future. The sweeper stops that. It raises one
+token every ``sweep_interval`` cycles and walks a cursor over every stream
+index. The token for index ``s`` also carries group ``s mod NUM_GROUPS``.
+
+The group part runs for every index and moves a valid ``G`` up to at least
+``now - 2^40``. The stream part runs only for a configured stream. It is a frame
+update with zero length, arrival ``now - 2^40`` and the group left out, so a full
+bucket is replaced by the equivalent full bucket at ``now - 2^40`` and anything
+else is left alone. Neither part changes the outcome of a later frame, because a
+later frame cannot arrive before ``now - 2^40``.
+
+The interval timer runs freely. A token that has waited a whole interval becomes
+urgent and takes the next free slot, and the token that fell due meanwhile
+follows it, so a full pass takes ``NUM_STREAMS * sweep_interval`` cycles. At the
+reset interval of 1,024 that is 2.2 ms, and local time may advance by 2^45 LSB
+(0.54 s) per pass, so real time is far inside the limit. Testbenches that
+fast-forward time shorten the interval.
+
+
+Power control
+=============
+
+The power target is 12% of flop-cycles with an active enable and 5% of cycles
+with each RAM selected, at 10% load on 200 streams. Every register bank wider
+than a few bits has its own load condition, and the large banks (head registers,
+queue state, tables, pipeline stages, staging registers) are clocked through
+``nat_clock_gate`` with that load condition as the gate enable. The flops keep
+their explicit enables, so the gates are redundant and cannot change behaviour.
+``nat_power`` forces every gate open while ``gate_enable`` is 0, ``gate_test`` is
+1 or the block is in reset, so gated banks see their reset. Each gate carries
+its flop count as the ``FLOPS`` parameter, and the testbench adds these up to get
+the enable fraction.
+
+The RAM wrappers keep each macro idle between real accesses, with the select low
+and the address and data inputs held at zero. At 10% load a frame arrives every
+124 cycles and costs two stream RAM accesses, which is about 1.6% of cycles,
+and the data, link and free-list RAMs see at most two accesses per frame each.
+
+
+Memories
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 28 28
+
+   * - Memory
+     - Size
+     - Release macros
+     - Port use
+   * - stream RAM
+     - 1,024 x 256
+     - 4 x fakeram7_256x256
+     - one read or write per cycle, alternating
+   * - group RAM
+     - 128 x 64
+     - 1 x fakeram7_128x64
+     - read in S3, write in W
+   * - data RAM
+     - 2 banks of 2,048 x 104
+     - 6 x fakeram7_2048x39, three per bank
+     - one access per bank per cycle
+   * - link RAM
+     - 1,024 x 48
+     - fakeregfile_128x64
+     - 1R1W, four lanes
+   * - free lists
+     - 2 x 2,048 x 11
+     - fakeregfile_128x64
+     - 1R1W
+
+The wrappers pick the macro from the depth and width and tile it, and below
+4,096 bits, or without the macro define, they fall back to a behavioural array.
+The formal sizes therefore run without macros. A stream row holds the configured
+and enable flags, the group, ``ns_per_bit`` (38 bits), ``burst`` (24), ``e2f``
+(46), ``B`` (48) and the pass and discard counters (32 each). The three data RAM
+macros of a bank give 117 bits, so the 16 epoch bits fit into what would otherwise
+be spare.
+
+
+Changes to the plan
+===================
+
+A second review of the plan led to the changes below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Change
+     - Problem
+     - What we do now
+   * - Epoch bits
+     - A head that waited more than 4.0 s behind a stalled port had a 48-bit
+       difference that made it look pending again.
+     - Every eligibility time carries a 16-bit epoch, and install compares over
+       64 bits, good for 3.3 days.
+   * - Per-class watch
+     - With one armed head per port for both classes, heads were marked one
+       per cycle in time order. A backlog of due class 0 heads delayed the
+       marking of a due class 1 head, and class 0 could be offered meanwhile.
+     - Earliest pending head per port and class, one comparator alternating
+       between the classes, class 0 offered only after a failed class 1 check.
+   * - Sweeping every group
+     - The group part rode on stream tokens that were skipped for unconfigured
+       streams, so a group whose index matched only unused streams was never
+       swept.
+     - The group part runs on every step, and only the stream part is skipped.
+   * - Copy chain rule
+     - A copy took the verdict of the copy just ahead, even when that one was
+       unmapped or found no credit and never charged the bucket.
+     - Copies share a chain state that resolves only when a copy charges the
+       bucket or fails the burst or residence check.
+   * - Burst-long fix
+     - For a frame exactly one burst long, rounding can make ``L`` one LSB
+       larger than ``e2f``. The new bucket time then came out later than the
+       exact value, a small but steady loss of rate for such streams.
+     - When ``8 * length == burst`` the term ``L - e2f`` is taken as 0.
+
+A few smaller points were settled on the way. The configured and enable flags
+moved into flops, the credit counter and a 16-entry release FIFO sit in the
+scheduler, and qmap writes wait for the pipeline to drain its old lookups. The
+interface specification gives the resulting behaviour in full.

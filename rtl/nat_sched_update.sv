@@ -1,0 +1,384 @@
+// Scheduler stages A and B: the bucket and group recurrence
+//
+// Stage A takes B and the counters from the write-back two cycles ahead when
+// it is the same stream, and G from the group state, which forwards it the
+// same way. It forms S, F and the three candidates for the new B. Stage B
+// picks E as the modular maximum of max(a, G) and S, applies the burst,
+// residence and descriptor credit checks and loads the write-back registers.
+// Multicast copies that follow a resolved copy reuse its E and verdict.
+module nat_sched_update #(
+    parameter int unsigned NUM_STREAMS = nat_pkg::NUM_STREAMS,
+    parameter int unsigned NUM_GROUPS = nat_pkg::NUM_GROUPS,
+    parameter int unsigned NUM_DESCRIPTORS = nat_pkg::NUM_DESCRIPTORS,
+    parameter int unsigned QUEUE_W = 7,
+    localparam int unsigned STREAM_W = nat_pkg::width_of(NUM_STREAMS),
+    localparam int unsigned GROUP_W = nat_pkg::width_of(NUM_GROUPS),
+    localparam int unsigned COUNT_W = $clog2(NUM_DESCRIPTORS + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic gate_force,
+
+    // Stage A token
+    input logic                               sa_valid,
+    input logic                               sa_sweep,
+    input logic                               sa_command,
+    input logic                               sa_copy,
+    input logic                               sa_active,
+    input logic                               sa_mapped,
+    input logic                               sa_in_window,
+    input logic                               sa_update,
+    input logic                [STREAM_W-1:0] sa_stream,
+    input logic                [ GROUP_W-1:0] sa_access_group,
+    input nat_pkg::buffer_t                   sa_buffer,
+    input nat_pkg::length_t                   sa_length,
+    input nat_pkg::timestamp_t                sa_arrival,
+    input logic                [ QUEUE_W-1:0] sa_queue,
+    input logic                               sa_enable,
+    input logic                [ GROUP_W-1:0] sa_group,
+    input nat_pkg::rate_t                     sa_rate,
+    input nat_pkg::burst_t                    sa_burst,
+    input nat_pkg::e2f_t                      sa_e2f,
+    input nat_pkg::timestamp_t                sa_bucket,
+    input nat_pkg::counter_t                  sa_pass,
+    input nat_pkg::counter_t                  sa_discard,
+    input logic                               sa_burst_ok,
+    input nat_pkg::timestamp_t                sa_recovery,
+    input nat_pkg::timestamp_t                sa_deadline,
+    input nat_pkg::timestamp_t                sa_arrival_less_e2f,
+    input nat_pkg::timestamp_t                sa_difference,
+    input nat_pkg::timestamp_t                sa_double_difference,
+    input nat_pkg::timestamp_t                sa_arrival_difference,
+    input logic                               sa_recovery_short,
+
+    // Group time in stage A
+    input  nat_pkg::timestamp_t group_time,
+    input  logic                group_valid,
+    output nat_pkg::timestamp_t group_deadline,
+    input  logic                group_in_time,
+
+    // Command in flight
+    input nat_pkg::stream_op_e command_op,
+
+    // Descriptor credit
+    input  logic               credit_return,
+    output logic [COUNT_W-1:0] credit_count,
+
+    // Write-back registers, stage W
+    output logic                               sw_valid,
+    output logic                               sw_command,
+    output logic                [STREAM_W-1:0] sw_stream,
+    output nat_pkg::buffer_t                   sw_buffer,
+    output nat_pkg::length_t                   sw_length,
+    output logic                [ QUEUE_W-1:0] sw_queue,
+    output nat_pkg::timestamp_t                sw_time,
+    output logic                               sw_enqueue,
+    output logic                               sw_release,
+    output logic                               sw_count_unconfigured,
+    output logic                               sw_count_unmapped,
+    output logic                               sw_count_arrival,
+    output logic                               sw_count_pool,
+    output logic                               sw_row_write,
+    output logic                               sw_enable,
+    output logic                [ GROUP_W-1:0] sw_group,
+    output nat_pkg::rate_t                     sw_rate,
+    output nat_pkg::burst_t                    sw_burst,
+    output nat_pkg::e2f_t                      sw_e2f,
+    output nat_pkg::timestamp_t                sw_bucket,
+    output nat_pkg::counter_t                  sw_pass,
+    output nat_pkg::counter_t                  sw_discard,
+    output logic                               sw_group_write,
+    output logic                [ GROUP_W-1:0] sw_group_index,
+    output nat_pkg::timestamp_t                sw_group_time,
+    output logic                               sw_flag_write,
+    output logic                               sw_response,
+    output logic                               sw_configured
+);
+
+  import nat_pkg::*;
+
+  logic sa_hit;
+  timestamp_t sa_bucket_now;
+  counter_t sa_pass_now;
+  counter_t sa_discard_now;
+  logic sa_arrival_first;
+  logic sa_group_max;
+
+  logic sb_valid;
+  logic sb_sweep;
+  logic sb_command;
+  logic sb_copy;
+  logic sb_active;
+  logic sb_mapped;
+  logic sb_in_window;
+  logic sb_update;
+  logic [STREAM_W-1:0] sb_stream;
+  logic [GROUP_W-1:0] sb_access_group;
+  buffer_t sb_buffer;
+  length_t sb_length;
+  logic [QUEUE_W-1:0] sb_queue;
+  logic sb_enable;
+  logic [GROUP_W-1:0] sb_group;
+  rate_t sb_rate;
+  burst_t sb_burst;
+  e2f_t sb_e2f;
+  timestamp_t sb_bucket;
+  counter_t sb_pass;
+  counter_t sb_discard;
+  counter_t sb_pass_next;
+  counter_t sb_discard_next;
+  logic sb_burst_ok;
+  logic sb_group_ok;
+  logic sb_group_valid;
+  logic sb_group_max;
+  timestamp_t sb_deadline;
+  timestamp_t sb_arrival_less_e2f;
+  timestamp_t sb_start;
+  timestamp_t sb_full;
+  timestamp_t sb_start_double;
+  timestamp_t sb_group_difference;
+  timestamp_t sb_arrival_difference;
+  timestamp_t sb_earliest;
+  timestamp_t sb_sweep_group_time;
+  logic sb_recovery_short;
+  logic sb_clk;
+
+  logic earliest_first;
+  logic earliest_before_full;
+  logic eligible_before_full;
+  logic start_in_time;
+  timestamp_t eligible_full;
+  timestamp_t bucket_charged;
+  logic reuse;
+  logic verdict;
+  timestamp_t eligible;
+  logic credit_ok;
+  logic kept;
+  logic charged;
+  logic resolves;
+  logic first_write;
+  logic row_write;
+  logic sb_frame;
+
+  logic [COUNT_W-1:0] credit_less;
+  logic [COUNT_W-1:0] credit_more;
+  logic [COUNT_W-1:0] credit_next;
+
+  logic chain_resolved;
+  logic chain_pass;
+  timestamp_t chain_time;
+  logic chain_clk;
+  logic chain_load;
+  logic sw_clk;
+
+  // Stage A: forwarded bucket and counters
+  assign sa_hit = sw_valid && sw_row_write && sw_stream == sa_stream;
+  assign sa_bucket_now = sa_hit ? sw_bucket : sa_bucket;
+  assign sa_pass_now = sa_hit ? sw_pass : sa_pass;
+  assign sa_discard_now = sa_hit ? sw_discard : sa_discard;
+
+  // max(a, G), the group left out for sweeps and invalid groups
+  assign group_deadline = sa_deadline;
+  assign sa_arrival_first = time_at_or_before(sa_arrival, group_time);
+  assign sa_group_max = group_valid & sa_arrival_first;
+
+  nat_clock_gate #(
+      .FLOPS(2 * STREAM_W + 2 * GROUP_W + BUFFER_W + LENGTH_W + QUEUE_W + RATE_W + BURST_W + E2F_W
+             + 4 * COUNTER_W + 10 * TIME_W + 13)
+  ) u_sb_gate (
+      .clk(clk),
+      .enable(sa_valid),
+      .force_on(gate_force),
+      .gated_clk(sb_clk)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sb_valid <= 1'b0;
+    end else begin
+      sb_valid <= sa_valid;
+    end
+  end
+
+  always_ff @(posedge sb_clk) begin
+    if (sa_valid) begin
+      sb_sweep <= sa_sweep;
+      sb_command <= sa_command;
+      sb_copy <= sa_copy;
+      sb_active <= sa_active;
+      sb_mapped <= sa_mapped;
+      sb_in_window <= sa_in_window;
+      sb_update <= sa_update;
+      sb_stream <= sa_stream;
+      sb_access_group <= sa_access_group;
+      sb_buffer <= sa_buffer;
+      sb_length <= sa_length;
+      sb_queue <= sa_queue;
+      sb_enable <= sa_enable;
+      sb_group <= sa_group;
+      sb_rate <= sa_rate;
+      sb_burst <= sa_burst;
+      sb_e2f <= sa_e2f;
+      sb_bucket <= sa_bucket_now;
+      sb_pass <= sa_pass_now;
+      sb_discard <= sa_discard_now;
+      sb_pass_next <= sa_pass_now + 1'b1;
+      sb_discard_next <= sa_discard_now + 1'b1;
+      sb_burst_ok <= sa_burst_ok;
+      sb_group_ok <= group_in_time;
+      sb_group_valid <= group_valid;
+      sb_group_max <= sa_group_max & !sa_sweep;
+      sb_deadline <= sa_deadline;
+      sb_arrival_less_e2f <= sa_arrival_less_e2f;
+      sb_start <= sa_bucket_now + sa_recovery;
+      sb_full <= sa_bucket_now + TIME_W'(sa_e2f);
+      sb_start_double <= sa_bucket_now + sa_double_difference;
+      sb_group_difference <= group_time + sa_difference;
+      sb_arrival_difference <= sa_arrival_difference;
+      sb_earliest <= (sa_group_max & !sa_sweep) ? group_time : sa_arrival;
+      sb_sweep_group_time <= sa_group_max ? group_time : sa_arrival;
+      sb_recovery_short <= sa_recovery_short;
+    end
+  end
+
+  // Stage B: E = max(max(a, G), S) and the new B
+  assign earliest_first = time_at_or_before(sb_earliest, sb_start);
+  assign earliest_before_full = !time_at_or_before(sb_full, sb_earliest);
+  assign start_in_time = time_at_or_before(sb_start, sb_deadline);
+  assign eligible_full = earliest_first ? sb_start : sb_earliest;
+  assign eligible_before_full = earliest_first ? sb_recovery_short : earliest_before_full;
+
+  always_comb begin
+    if (eligible_before_full) bucket_charged = sb_start;
+    else if (earliest_first) bucket_charged = sb_start_double;
+    else if (sb_group_max) bucket_charged = sb_group_difference;
+    else bucket_charged = sb_arrival_difference;
+  end
+
+  // Verdict, with the chain of multicast copies
+  assign sb_frame = !sb_sweep && !sb_command;
+  assign reuse = sb_copy & chain_resolved;
+  assign verdict = reuse ? chain_pass : (sb_burst_ok & sb_group_ok & start_in_time);
+  assign eligible = reuse ? chain_time : eligible_full;
+  assign credit_ok = credit_count != '0;
+  assign kept = sb_valid & sb_update & verdict & credit_ok;
+  assign charged = kept & !reuse;
+  assign resolves = !reuse & (kept | !verdict);
+  assign first_write = sb_command & !sb_active;
+
+  always_comb begin
+    row_write = 1'b0;
+    if (sb_update || (sb_sweep && sb_active)) begin
+      row_write = 1'b1;
+    end else if (sb_command) begin
+      unique case (command_op)
+        STREAM_OP_WRITE: row_write = 1'b1;
+        STREAM_OP_ENABLE, STREAM_OP_DISABLE: row_write = sb_active;
+        default: row_write = 1'b0;
+      endcase
+    end
+  end
+
+  assign chain_load = sb_valid & sb_frame & (!sb_copy | (!chain_resolved & sb_update & resolves));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_resolved <= 1'b0;
+    end else if (chain_load) begin
+      chain_resolved <= sb_update & resolves;
+    end
+  end
+
+  nat_clock_gate #(
+      .FLOPS(TIME_W + 1)
+  ) u_chain_gate (
+      .clk(clk),
+      .enable(chain_load),
+      .force_on(gate_force),
+      .gated_clk(chain_clk)
+  );
+
+  always_ff @(posedge chain_clk) begin
+    if (chain_load) begin
+      chain_time <= eligible_full;
+      chain_pass <= verdict;
+    end
+  end
+
+  // Descriptor credit; the increment and decrement are formed ahead of the
+  // late kept decision, which only selects
+  assign credit_less = credit_count - 1'b1;
+  assign credit_more = credit_count + 1'b1;
+
+  always_comb begin
+    if (kept == credit_return) credit_next = credit_count;
+    else if (kept) credit_next = credit_less;
+    else credit_next = credit_more;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_count <= COUNT_W'(NUM_DESCRIPTORS);
+    end else begin
+      credit_count <= credit_next;
+    end
+  end
+
+  // Stage W registers
+  nat_clock_gate #(
+      .FLOPS(STREAM_W + 3 * GROUP_W + BUFFER_W + LENGTH_W + QUEUE_W + RATE_W + BURST_W + E2F_W
+             + 2 * COUNTER_W + 3 * TIME_W + 13)
+  ) u_sw_gate (
+      .clk(clk),
+      .enable(sb_valid),
+      .force_on(gate_force),
+      .gated_clk(sw_clk)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sw_valid <= 1'b0;
+    end else begin
+      sw_valid <= sb_valid;
+    end
+  end
+
+  always_ff @(posedge sw_clk) begin
+    if (sb_valid) begin
+      sw_command <= sb_command;
+      sw_stream <= sb_stream;
+      sw_buffer <= sb_buffer;
+      sw_length <= sb_length;
+      sw_queue <= sb_queue;
+      sw_time <= eligible;
+      sw_enqueue <= kept;
+      sw_release <= sb_frame & !kept;
+      sw_count_unconfigured <= sb_frame & !sb_active;
+      sw_count_unmapped <= sb_frame & sb_active & !sb_mapped;
+      sw_count_arrival <= sb_frame & sb_active & sb_mapped & !sb_in_window;
+      sw_count_pool <= sb_update & verdict & !credit_ok;
+      sw_row_write <= row_write;
+      sw_enable <= sb_enable;
+      sw_group <= sb_group;
+      sw_rate <= sb_rate;
+      sw_burst <= sb_burst;
+      sw_e2f <= sb_e2f;
+      if (first_write) begin
+        sw_bucket  <= sb_arrival_less_e2f;
+        sw_pass    <= '0;
+        sw_discard <= '0;
+      end else begin
+        sw_bucket  <= (charged || sb_sweep) ? bucket_charged : sb_bucket;
+        sw_pass    <= (sb_update && kept) ? sb_pass_next : sb_pass;
+        sw_discard <= (sb_update && !kept) ? sb_discard_next : sb_discard;
+      end
+      sw_group_write <= charged | (sb_sweep & sb_group_valid);
+      sw_group_index <= sb_access_group;
+      sw_group_time <= charged ? eligible_full : sb_sweep_group_time;
+      sw_flag_write <= sb_command & row_write;
+      sw_response <= sb_command & (command_op != STREAM_OP_READ);
+      sw_configured <= sb_active | (sb_command & (command_op == STREAM_OP_WRITE));
+    end
+  end
+
+endmodule

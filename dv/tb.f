@@ -1,0 +1,12 @@
+-F ../rtl/nat_ats.f
+-F ../rtl/nat_checkers.f
++incdir+tb
+tb/nat_tb_pkg.sv
+tb/nat_model_pkg.sv
+tb/nat_apb_bfm.sv
+tb/nat_relay_bfm.sv
+tb/nat_port_bfm.sv
+tb/nat_release_bfm.sv
+tb/nat_tb_checker.sv
+tb/nat_tb.sv
+fw/nat_fw.c

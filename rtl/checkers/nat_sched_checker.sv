@@ -132,8 +132,9 @@ module nat_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) ingress_pop |-> ingress_count != '0)
   else $error("nat_sched: ingress FIFO underflow");
 
+  // The sampled reset guards the edge where reset ends; disable iff sees its new value
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_ready == (ingress_count < INGRESS_COUNT_W'(INGRESS_DEPTH)))
+      rst_n |-> in_ready == (ingress_count < INGRESS_COUNT_W'(INGRESS_DEPTH)))
   else $error("nat_sched: in_ready does not follow the FIFO room");
 
   // Release handshake and FIFO

@@ -25,7 +25,10 @@ module nat_watch_checker
 );
 
   checks_alternate :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (check_class != $past(check_class)))
+  // The sampled reset guards the edge where reset ends; disable iff sees its new value
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> (check_class != $past(
+      check_class
+  )))
   else $error("the comparator did not alternate between the classes");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port

@@ -41,5 +41,12 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD)
 
+# One-line RTL faults, each run on its own copy against the test that should fail
+MUTANT_BUILD := $(BUILD)/mutants
+
+.PHONY: mutants
+mutants:
+	dv/mutants/run.sh $(MUTANT_BUILD)
+
 clean:
 	rm -rf $(BUILD)

@@ -3,7 +3,8 @@
 // queue goes straight to the head registers of egress; otherwise it is written to the
 // data RAM and linked behind the tail. Accepted heads wait in a pending mask and are
 // served one per cycle: the head index is freed and the successor is fetched through
-// the link RAM and the data RAM, then installed.
+// the link RAM and the data RAM, then installed. Every RAM pin is driven from flops,
+// so each access is decided one cycle before the macro sees it.
 module nat_desc #(
     parameter int unsigned NUM_QUEUES = nat_pkg::NUM_PORTS * nat_pkg::QUEUES_PER_PORT,
     parameter int unsigned NUM_STREAMS = nat_pkg::NUM_STREAMS,
@@ -208,6 +209,7 @@ module nat_desc #(
   ) u_arbiter (
       .clk(clk),
       .rst_n(rst_n),
+      .gate_force(power.gate_force),
       .request(pending),
       .enable(serve_room),
       .grant_valid(grant_valid),
@@ -243,11 +245,27 @@ module nat_desc #(
 
   assign enqueue.credit_return = serve_valid && rst_n;
 
+  // Freed index, registered on its way to the free list. The credit goes back in
+  // the serve cycle, and the index is in the list by the time a credited enqueue
+  // can arrive, two cycles later.
+  logic   release_valid;
+  index_t release_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) release_valid <= 1'b0;
+    else release_valid <= serve_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (serve_valid) release_index <= serve_head;
+  end
+
   // Free lists and bank steering
 
   logic [NUM_BANKS-1:0] available;
   logic [NUM_BANKS-1:0][BANK_ADDRESS_W-1:0] allocate_address;
   logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] free_count;
+  logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] list_free_count;
   // Free-list levels below are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] free_fresh_used;
@@ -278,9 +296,9 @@ module nat_desc #(
         .allocate(incoming_valid && (allocate_bank == 1'(bank))),
         .allocate_address(allocate_address[bank]),
         .available(available[bank]),
-        .release_valid(serve_valid && (serve_head[INDEX_W-1] == 1'(bank))),
-        .release_address(serve_head[BANK_ADDRESS_W-1:0]),
-        .free_count(free_count[bank]),
+        .release_valid(release_valid && (release_index[INDEX_W-1] == 1'(bank))),
+        .release_address(release_index[BANK_ADDRESS_W-1:0]),
+        .free_count(list_free_count[bank]),
         .fresh_used(free_fresh_used[bank]),
         .buffered(free_buffered[bank]),
         .read_in_flight(free_read_in_flight[bank]),
@@ -288,6 +306,10 @@ module nat_desc #(
         .store_push(free_store_push[bank]),
         .store_read(free_store_read[bank])
     );
+
+    // The registered release counts as free
+    assign free_count[bank] = list_free_count[bank] +
+        BANK_COUNT_W'(release_valid && (release_index[INDEX_W-1] == 1'(bank)));
   end
 
   // Balance the banks while no data read steers the choice
@@ -302,6 +324,24 @@ module nat_desc #(
   logic [LINK_LANE_W-1:0] link_lane;
   queue_t link_queue;
   index_t link_next;
+  logic link_write_valid;
+  index_t link_write_tail;
+  index_t link_write_next;
+  logic link_bypass;
+  index_t link_bypass_next;
+
+  // The link write reaches the RAM a cycle after its enqueue
+  always_ff @(posedge clk) begin
+    if (!rst_n) link_write_valid <= 1'b0;
+    else link_write_valid <= enqueue_append;
+  end
+
+  always_ff @(posedge clk) begin
+    if (enqueue_append) begin
+      link_write_tail <= enqueue_tail;
+      link_write_next <= allocate_index;
+    end
+  end
 
   nat_ram_1r1w #(
       .DEPTH(LINK_DEPTH),
@@ -312,10 +352,10 @@ module nat_desc #(
       .read_enable(serve_fetch),
       .read_address(serve_head[INDEX_W-1:LINK_LANE_W]),
       .read_data(link_read_data),
-      .write_enable(enqueue_append),
-      .write_address(enqueue_tail[INDEX_W-1:LINK_LANE_W]),
-      .write_lanes(LINKS_PER_WORD'(1) << enqueue_tail[LINK_LANE_W-1:0]),
-      .write_data({LINKS_PER_WORD{allocate_index}})
+      .write_enable(link_write_valid),
+      .write_address(link_write_tail[INDEX_W-1:LINK_LANE_W]),
+      .write_lanes(LINKS_PER_WORD'(1) << link_write_tail[LINK_LANE_W-1:0]),
+      .write_data({LINKS_PER_WORD{link_write_next}})
   );
 
   always_ff @(posedge clk) begin
@@ -323,14 +363,19 @@ module nat_desc #(
     else link_valid <= serve_fetch;
   end
 
+  // A dequeue right behind an append to a one-frame queue reads the link that is
+  // being written in the same cycle, and the RAM returns the old word then. The
+  // written value is forwarded instead.
   always_ff @(posedge clk) begin
     if (serve_fetch) begin
       link_queue <= serve_queue;
-      link_lane  <= serve_head[LINK_LANE_W-1:0];
+      link_lane <= serve_head[LINK_LANE_W-1:0];
+      link_bypass <= link_write_valid && (link_write_tail == serve_head);
+      link_bypass_next <= link_write_next;
     end
   end
 
-  assign link_next = link_read_data[link_lane*INDEX_W+:INDEX_W];
+  assign link_next = link_bypass ? link_bypass_next : link_read_data[link_lane*INDEX_W+:INDEX_W];
 
   // Fetch queue between the link read and the data read
 
@@ -385,11 +430,20 @@ module nat_desc #(
   assign fetch_head_index = fetch_index[fetch_read_pointer];
   assign read_bank = fetch_head_index[INDEX_W-1];
 
-  // Data RAM banks
+  // Data RAM banks, accessed a cycle after the decision
 
   logic [NUM_BANKS-1:0][DESCRIPTOR_W-1:0] bank_read_data;
   logic [NUM_BANKS-1:0] bank_write;
   logic [NUM_BANKS-1:0] bank_read;
+  logic [NUM_BANKS-1:0] access_select;
+  logic [NUM_BANKS-1:0] access_write;
+  logic [NUM_BANKS-1:0][BANK_ADDRESS_W-1:0] access_address;
+  descriptor_t access_write_data;
+  logic access_load;
+  logic access_clk;
+  logic access_valid;
+  logic access_bank;
+  queue_t access_queue;
   logic data_valid;
   logic data_bank;
   queue_t data_queue;
@@ -403,24 +457,64 @@ module nat_desc #(
         .WIDTH(DESCRIPTOR_W)
     ) u_data (
         .clk(clk),
-        .select(bank_write[bank] || bank_read[bank]),
-        .write(bank_write[bank]),
-        .address(bank_write[bank] ? allocate_index[BANK_ADDRESS_W-1:0] :
-                                    fetch_head_index[BANK_ADDRESS_W-1:0]),
-        .write_data(incoming_descriptor),
+        .select(access_select[bank]),
+        .write(access_write[bank]),
+        .address(access_address[bank]),
+        .write_data(access_write_data),
         .read_data(bank_read_data[bank])
     );
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) data_valid <= 1'b0;
-    else data_valid <= fetch_pop;
+    if (!rst_n) begin
+      access_select <= '0;
+      access_write  <= '0;
+    end else begin
+      access_select <= bank_write | bank_read;
+      access_write  <= bank_write;
+    end
+  end
+
+  assign access_load = enqueue_append || fetch_pop;
+
+  nat_clock_gate #(
+      .FLOPS(NUM_BANKS * BANK_ADDRESS_W + DESCRIPTOR_W)
+  ) u_access_gate (
+      .clk(clk),
+      .enable(access_load),
+      .force_on(power.gate_force),
+      .gated_clk(access_clk)
+  );
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_access
+    always_ff @(posedge access_clk) begin
+      if (bank_write[bank]) access_address[bank] <= allocate_index[BANK_ADDRESS_W-1:0];
+      else if (bank_read[bank]) access_address[bank] <= fetch_head_index[BANK_ADDRESS_W-1:0];
+    end
+  end
+
+  always_ff @(posedge access_clk) begin
+    if (enqueue_append) access_write_data <= incoming_descriptor;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_valid <= 1'b0;
+      data_valid   <= 1'b0;
+    end else begin
+      access_valid <= fetch_pop;
+      data_valid   <= access_valid;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (fetch_pop) begin
-      data_queue <= fetch_head_queue;
-      data_bank  <= read_bank;
+      access_queue <= fetch_head_queue;
+      access_bank  <= read_bank;
+    end
+    if (access_valid) begin
+      data_queue <= access_queue;
+      data_bank  <= access_bank;
     end
   end
 

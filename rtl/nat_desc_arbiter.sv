@@ -1,10 +1,14 @@
-// Round-robin pick of one pending dequeue per cycle
+// Round-robin pick of one pending dequeue per cycle. The pointer is kept as a
+// thermometer mask of the positions above the last grant. One prefix OR over the
+// masked requests and one over all requests give the lowest request of each and
+// the next mask, so a pick needs no subtract and no compare against a pointer.
 module nat_desc_arbiter #(
     parameter  int unsigned REQUESTS = 128,
     localparam int unsigned INDEX_W  = (REQUESTS > 1) ? $clog2(REQUESTS) : 1
 ) (
     input logic clk,
     input logic rst_n,
+    input logic gate_force,
 
     input  logic [REQUESTS-1:0] request,
     input  logic                enable,
@@ -13,37 +17,61 @@ module nat_desc_arbiter #(
     output logic [REQUESTS-1:0] grant
 );
 
-  logic [ INDEX_W-1:0] pointer;
-  logic [REQUESTS-1:0] at_or_above;
+  // OR of the bits strictly below each position
+  function automatic logic [REQUESTS-1:0] or_below(input logic [REQUESTS-1:0] bits);
+    logic [REQUESTS-1:0] prefix;
+    prefix = bits << 1;
+    for (int span = 1; span < REQUESTS; span = span * 2) prefix = prefix | (prefix << span);
+    return prefix;
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] encode(input logic [REQUESTS-1:0] one_hot);
+    logic [INDEX_W-1:0] index;
+    index = '0;
+    for (int position = 0; position < REQUESTS; position++) begin
+      if (one_hot[position]) index = index | INDEX_W'(position);
+    end
+    return index;
+  endfunction
+
+  logic [REQUESTS-1:0] above;
   logic [REQUESTS-1:0] masked;
-  logic [REQUESTS-1:0] candidates;
-  logic [REQUESTS-1:0] lowest;
+  logic [REQUESTS-1:0] masked_below;
+  logic [REQUESTS-1:0] request_below;
+  logic [REQUESTS-1:0] masked_lowest;
+  logic [REQUESTS-1:0] request_lowest;
+  logic masked_any;
+  logic request_any;
 
-  // Requests from the pointer upwards first
-  always_comb begin
-    for (int position = 0; position < REQUESTS; position++) begin
-      at_or_above[position] = INDEX_W'(position) >= pointer;
-    end
-  end
+  // Requests above the last grant first
+  assign masked = request & above;
+  assign masked_below = or_below(masked);
+  assign request_below = or_below(request);
+  assign masked_any = masked_below[REQUESTS-1] | masked[REQUESTS-1];
+  assign request_any = request_below[REQUESTS-1] | request[REQUESTS-1];
+  assign masked_lowest = masked & ~masked_below;
+  assign request_lowest = request & ~request_below;
 
-  assign masked = request & at_or_above;
-  assign candidates = (masked != '0) ? masked : request;
-  assign lowest = candidates & ~(candidates - 1'b1);
+  // Both one-hots are encoded in parallel and picked afterwards
+  assign grant_valid = enable && request_any;
+  assign grant = !grant_valid ? '0 : masked_any ? masked_lowest : request_lowest;
+  assign grant_index = masked_any ? encode(masked_lowest) : encode(request_lowest);
 
-  assign grant_valid = enable && (request != '0);
-  assign grant = grant_valid ? lowest : '0;
+  // Next mask: every position above the one granted
+  logic mask_clk;
 
-  // One-hot to index
-  always_comb begin
-    grant_index = '0;
-    for (int position = 0; position < REQUESTS; position++) begin
-      if (lowest[position]) grant_index = grant_index | INDEX_W'(position);
-    end
-  end
+  nat_clock_gate #(
+      .FLOPS(REQUESTS)
+  ) u_mask_gate (
+      .clk(clk),
+      .enable(grant_valid || !rst_n),
+      .force_on(gate_force),
+      .gated_clk(mask_clk)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) pointer <= '0;
-    else if (grant_valid) pointer <= grant_index + 1'b1;
+  always_ff @(posedge mask_clk) begin
+    if (!rst_n) above <= '1;
+    else if (grant_valid) above <= masked_any ? masked_below : request_below;
   end
 
 endmodule

@@ -1,7 +1,10 @@
 // Free list of one data bank: a FIFO of released indices with a fresh-index counter.
 // Indices never handed out since reset come from the counter, so reset needs no
-// initialization pass. Released indices wait in a two-entry output buffer, and spill
-// into a RAM FIFO only when the buffer is full, so the next index is always in flops.
+// initialization pass. Released indices wait in a three-entry output buffer and spill
+// into a RAM FIFO when it is full, so the next index is always in flops. The spill
+// and refill decisions look at registered state only, not at this cycle's allocation,
+// which keeps the RAM pins and pointers off the allocation path. The third buffer
+// entry makes up for that, so one allocation per cycle can still be sustained.
 module nat_desc_free #(
     parameter int unsigned DEPTH = 2048,
     localparam int unsigned ADDRESS_W = $clog2(DEPTH),
@@ -32,7 +35,7 @@ module nat_desc_free #(
     output logic               store_read
 );
 
-  localparam int unsigned BUFFER_DEPTH = 2;
+  localparam int unsigned BUFFER_DEPTH = 3;
   localparam int unsigned ENTRIES_PER_WORD = 4;
   localparam int unsigned LANE_W = 2;
   localparam int unsigned WORDS = DEPTH / ENTRIES_PER_WORD;
@@ -61,12 +64,15 @@ module nat_desc_free #(
 
   // Spill and refill
   // A release goes straight to the buffer only while the RAM holds nothing, so the
-  // list stays in order and a read that is in flight always lands first.
+  // list stays in order and a read that is in flight always lands first. Both
+  // decisions ignore this cycle's pop: with three entries the buffer still holds two
+  // indices, or one and a read in flight, whenever the RAM is not empty.
   assign buffered_after_pop = buffered - 2'(buffer_pop);
   assign buffered_after_fill = buffered_after_pop + 2'(read_in_flight);
-  assign direct_push = release_valid && (stored == '0) && (buffered_after_fill < 2'(BUFFER_DEPTH));
+  assign direct_push = release_valid && (stored == '0) &&
+      ({1'b0, buffered} + 3'(read_in_flight) < 3'(BUFFER_DEPTH));
   assign store_push = release_valid && !direct_push;
-  assign store_read = (stored != '0) && (buffered_after_fill < 2'(BUFFER_DEPTH));
+  assign store_read = (stored != '0) && ({1'b0, buffered} + 3'(read_in_flight) < 3'(BUFFER_DEPTH));
 
   always_comb begin
     for (int slot = 0; slot < BUFFER_DEPTH; slot++) begin
@@ -111,6 +117,33 @@ module nat_desc_free #(
     end
   end
 
+  // RAM write, registered so the pins and lane masks come from flops
+  logic write_valid;
+  logic [ADDRESS_W-1:0] write_slot;
+  logic [ADDRESS_W-1:0] write_value;
+  logic write_clk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) write_valid <= 1'b0;
+    else write_valid <= store_push;
+  end
+
+  nat_clock_gate #(
+      .FLOPS(2 * ADDRESS_W)
+  ) u_write_gate (
+      .clk(clk),
+      .enable(store_push),
+      .force_on(gate_force),
+      .gated_clk(write_clk)
+  );
+
+  always_ff @(posedge write_clk) begin
+    if (store_push) begin
+      write_slot  <= write_pointer;
+      write_value <= release_address;
+    end
+  end
+
   // Four entries a word, written with the lane mask
   nat_ram_1r1w #(
       .DEPTH(WORDS),
@@ -121,17 +154,36 @@ module nat_desc_free #(
       .read_enable(store_read),
       .read_address(read_pointer[ADDRESS_W-1:LANE_W]),
       .read_data(read_word),
-      .write_enable(store_push),
-      .write_address(write_pointer[ADDRESS_W-1:LANE_W]),
-      .write_lanes(ENTRIES_PER_WORD'(1) << write_pointer[LANE_W-1:0]),
-      .write_data({ENTRIES_PER_WORD{release_address}})
+      .write_enable(write_valid),
+      .write_address(write_slot[ADDRESS_W-1:LANE_W]),
+      .write_lanes(ENTRIES_PER_WORD'(1) << write_slot[LANE_W-1:0]),
+      .write_data({ENTRIES_PER_WORD{write_value}})
   );
 
-  always_ff @(posedge clk) begin
-    if (store_read) read_lane <= read_pointer[LANE_W-1:0];
+  // A read of the entry that is still in the write register gets the old word from
+  // the RAM, so the entry is forwarded instead.
+  logic read_bypass;
+  logic [ADDRESS_W-1:0] read_bypass_value;
+  logic read_clk;
+
+  nat_clock_gate #(
+      .FLOPS(LANE_W + 1 + ADDRESS_W)
+  ) u_read_gate (
+      .clk(clk),
+      .enable(store_read),
+      .force_on(gate_force),
+      .gated_clk(read_clk)
+  );
+
+  always_ff @(posedge read_clk) begin
+    if (store_read) begin
+      read_lane <= read_pointer[LANE_W-1:0];
+      read_bypass <= write_valid && (write_slot == read_pointer);
+      read_bypass_value <= write_value;
+    end
   end
 
-  assign read_data = read_word[read_lane*ADDRESS_W+:ADDRESS_W];
+  assign read_data = read_bypass ? read_bypass_value : read_word[read_lane*ADDRESS_W+:ADDRESS_W];
 
   assign free_count = COUNT_W'(DEPTH) - fresh_used + COUNT_W'(buffered) + COUNT_W'(read_in_flight)
       + stored;

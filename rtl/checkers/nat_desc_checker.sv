@@ -32,6 +32,7 @@ module nat_desc_checker #(
     input logic               serve_valid,
     input logic [QUEUE_W-1:0] serve_queue,
     input logic [INDEX_W-1:0] serve_head,
+    input logic               release_valid,
 
     // Queue state and pending mask
     input logic [   COUNT_W-1:0] queue_count[NUM_QUEUES],
@@ -56,11 +57,12 @@ module nat_desc_checker #(
 
   localparam bit TRACK = NUM_DESCRIPTORS <= TRACK_LIMIT;
   localparam int unsigned FETCH_DEPTH = 4;
-  localparam int unsigned BUFFER_DEPTH = 2;
+  localparam int unsigned BUFFER_DEPTH = 3;
   localparam int unsigned TOTAL_W = COUNT_W + 8;
 
   // Descriptor conservation. A queue count includes its accepted head until the
   // dequeue is served, so the accepted-pending descriptors need no term of their own.
+  // A served index spends one cycle in the release register.
   logic [TOTAL_W-1:0] queued_total;
   logic [TOTAL_W-1:0] free_total;
 
@@ -69,7 +71,7 @@ module nat_desc_checker #(
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       queued_total = queued_total + TOTAL_W'(queue_count[queue]);
     end
-    free_total = '0;
+    free_total = TOTAL_W'(release_valid);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       free_total = free_total + TOTAL_W'(BANK_DEPTH) - TOTAL_W'(free_fresh_used[bank]) +
           TOTAL_W'(free_buffered[bank]) + TOTAL_W'(free_read_in_flight[bank]) +
@@ -302,6 +304,7 @@ bind nat_desc nat_desc_checker #(
     .serve_valid(serve_valid),
     .serve_queue(serve_queue),
     .serve_head(serve_head),
+    .release_valid(release_valid),
     .queue_count(queue_count),
     .queue_head(queue_head),
     .queue_tail(queue_tail),

@@ -1,6 +1,7 @@
 // The APB4 slave of the block, with the settings, the tables and the counters.
-// Every transfer is decoded in its setup cycle and answered from flops, so a
-// plain register completes with no wait state. Stream commands hold pready low
+// Every transfer is decoded in its setup cycle, which also registers the address.
+// The access cycle then selects the read data from flops, so a plain register
+// completes with no wait state. Stream commands hold pready low
 // through the empty-to-full multiply and the scheduler's round trip, and a
 // queue map write holds it low until no frame still carries a lookup of the
 // old entry.
@@ -129,9 +130,10 @@ module nat_regs #(
 
   // APB state
   apb_state_e state;
+  logic start;
   logic pready_q;
   logic pslverr_q;
-  logic [APB_DATA_W-1:0] prdata_q;
+  logic read_answer;
   logic qmap_changed_q;
   logic settled_seen_low;
 
@@ -147,7 +149,6 @@ module nat_regs #(
   logic in_occupancy;
   logic in_owner;
   logic [GROUP_W-1:0] table_group;
-  logic [QUEUE_W-1:0] table_queue;
 
   assign aligned = (paddr[TABLE_INDEX_LSB-1:0] == '0);
   assign region = paddr[APB_ADDR_W-1:REGION_LSB];
@@ -156,7 +157,6 @@ module nat_regs #(
   assign table_key_egress = table_key[KEY_W-1-:PORT_W];
   assign table_key_ingress = table_key[CLASS_W+:PORT_W];
   assign table_group = GROUP_W'(table_index);
-  assign table_queue = QUEUE_W'(table_index);
 
   assign in_mrt = aligned && (region == REG_GROUP_MRT_BASE[APB_ADDR_W-1:REGION_LSB]) &&
       (32'(table_index) < NUM_GROUPS);
@@ -169,54 +169,103 @@ module nat_regs #(
   assign in_owner = aligned && (region == REG_QUEUE_OWNER_BASE[APB_ADDR_W-1:REGION_LSB]) &&
       (32'(table_index) < NUM_QUEUES);
 
-  assign status.occupancy_queue = table_queue;
-
-  // Read data and access rights
-  mrt_t mrt_read_value;
+  // Access rights, decoded in the setup cycle
   logic mapped;
   logic writable;
+
+  always_comb begin
+    mapped   = 1'b1;
+    writable = 1'b0;
+    case (paddr)
+      REG_ID, REG_VERSION, REG_POOL_FREE, REG_STREAM_E2F_LO, REG_STREAM_E2F_HI,
+      REG_STREAM_BUCKET_LO, REG_STREAM_BUCKET_HI, REG_STREAM_PASS, REG_STREAM_DISCARD,
+      REG_COUNT_UNCONFIGURED, REG_COUNT_UNMAPPED, REG_COUNT_ARRIVAL, REG_COUNT_POOL:
+      writable = 1'b0;
+      REG_CONTROL, REG_STATUS, REG_SWEEP_INTERVAL, REG_STREAM_COMMAND, REG_STREAM_RATE_LO,
+      REG_STREAM_RATE_HI, REG_STREAM_BURST, REG_STREAM_CONFIG:
+      writable = 1'b1;
+      default: begin
+        mapped   = in_mrt || in_qmap || in_occupancy || in_owner;
+        writable = in_mrt || in_qmap;
+      end
+    endcase
+  end
+
+  // Read address, registered in the setup cycle. The read data is selected from it
+  // in the access cycle, which keeps the table multiplexers off the input paths.
+  logic [APB_ADDR_W-1:0] read_address;
+  logic read_aligned;
+  logic [REGION_W-1:0] read_region;
+  logic [TABLE_INDEX_W-1:0] read_index;
+  logic [KEY_W-1:0] read_key;
+  logic [PORT_W-1:0] read_key_egress;
+  logic [PORT_W-1:0] read_key_ingress;
+  logic [QUEUE_W-1:0] read_queue;
+  logic read_mrt;
+  logic read_qmap;
+  logic read_occupancy;
+  logic read_owner;
+  logic address_clk;
+
+  nat_clock_gate #(
+      .FLOPS(APB_ADDR_W)
+  ) u_address_gate (
+      .clk(clk),
+      .enable(start),
+      .force_on(power.gate_force),
+      .gated_clk(address_clk)
+  );
+
+  always_ff @(posedge address_clk) begin
+    if (start) read_address <= paddr;
+  end
+
+  assign read_aligned = (read_address[TABLE_INDEX_LSB-1:0] == '0);
+  assign read_region = read_address[APB_ADDR_W-1:REGION_LSB];
+  assign read_index = read_address[REGION_LSB-1:TABLE_INDEX_LSB];
+  assign read_key = KEY_W'(read_index);
+  assign read_key_egress = read_key[KEY_W-1-:PORT_W];
+  assign read_key_ingress = read_key[CLASS_W+:PORT_W];
+  assign read_queue = QUEUE_W'(read_index);
+
+  assign read_mrt = read_aligned && (read_region == REG_GROUP_MRT_BASE[APB_ADDR_W-1:REGION_LSB]) &&
+      (32'(read_index) < NUM_GROUPS);
+  assign read_qmap = read_aligned && (read_region == REG_QMAP_BASE[APB_ADDR_W-1:REGION_LSB]) &&
+      (32'(read_index) < NUM_KEYS) && (32'(read_key_egress) < NUM_PORTS) &&
+      (32'(read_key_ingress) < NUM_PORTS);
+  assign read_occupancy = read_aligned &&
+      (read_region == REG_QUEUE_OCCUPANCY_BASE[APB_ADDR_W-1:REGION_LSB]) &&
+      (32'(read_index) < NUM_QUEUES);
+  assign read_owner = read_aligned &&
+      (read_region == REG_QUEUE_OWNER_BASE[APB_ADDR_W-1:REGION_LSB]) &&
+      (32'(read_index) < NUM_QUEUES);
+
+  assign status.occupancy_queue = read_queue;
+
+  // Read data, selected in the access cycle
+  mrt_t mrt_read_value;
   logic [APB_DATA_W-1:0] read_value;
 
   always_comb begin
-    mapped = 1'b1;
-    writable = 1'b0;
     read_value = '0;
-    case (paddr)
+    case (read_address)
       REG_ID: read_value = ID_VALUE;
       REG_VERSION: read_value = VERSION_VALUE;
       REG_CONTROL: begin
-        writable = 1'b1;
         read_value[CONTROL_GATE_ENABLE_BIT] = gate_enable;
-        read_value[CONTROL_GATE_TEST_BIT] = gate_test;
+        read_value[CONTROL_GATE_TEST_BIT]   = gate_test;
       end
-      REG_STATUS: begin
-        writable   = 1'b1;
-        read_value = APB_DATA_W'(status_code);
-      end
-      REG_SWEEP_INTERVAL: begin
-        writable   = 1'b1;
-        read_value = APB_DATA_W'(sweep_interval);
-      end
+      REG_STATUS: read_value = APB_DATA_W'(status_code);
+      REG_SWEEP_INTERVAL: read_value = APB_DATA_W'(sweep_interval);
       REG_POOL_FREE: read_value = APB_DATA_W'(status.pool_free);
       REG_STREAM_COMMAND: begin
-        writable = 1'b1;
         read_value[COMMAND_STREAM_W-1:0] = result_command_stream;
         read_value[COMMAND_OP_LSB+:2] = result_command_op;
       end
-      REG_STREAM_RATE_LO: begin
-        writable   = 1'b1;
-        read_value = stage_rate[RATE_LO_W-1:0];
-      end
-      REG_STREAM_RATE_HI: begin
-        writable   = 1'b1;
-        read_value = APB_DATA_W'(stage_rate[RATE_W-1:RATE_LO_W]);
-      end
-      REG_STREAM_BURST: begin
-        writable   = 1'b1;
-        read_value = APB_DATA_W'(stage_burst);
-      end
+      REG_STREAM_RATE_LO: read_value = stage_rate[RATE_LO_W-1:0];
+      REG_STREAM_RATE_HI: read_value = APB_DATA_W'(stage_rate[RATE_W-1:RATE_LO_W]);
+      REG_STREAM_BURST: read_value = APB_DATA_W'(stage_burst);
       REG_STREAM_CONFIG: begin
-        writable = 1'b1;
         read_value[CONFIG_GROUP_W-1:0] = stage_group;
         read_value[CONFIG_ENABLE_BIT] = stage_enable;
         read_value[CONFIG_CONFIGURED_BIT] = result_configured;
@@ -232,37 +281,23 @@ module nat_regs #(
       REG_COUNT_ARRIVAL: read_value = count_arrival;
       REG_COUNT_POOL: read_value = count_pool;
       default: begin
-        mapped = 1'b0;
-        if (in_mrt) begin
-          mapped = 1'b1;
-          writable = 1'b1;
-          read_value = APB_DATA_W'(mrt_read_value);
+        if (read_mrt) read_value = APB_DATA_W'(mrt_read_value);
+        if (read_qmap) begin
+          read_value[QMAP_QUEUE_W-1:0] = QMAP_QUEUE_W'(qmap_queue[read_key]);
+          read_value[QMAP_VALID_BIT]   = qmap_valid[read_key];
         end
-        if (in_qmap) begin
-          mapped = 1'b1;
-          writable = 1'b1;
-          read_value[QMAP_QUEUE_W-1:0] = QMAP_QUEUE_W'(qmap_queue[table_key]);
-          read_value[QMAP_VALID_BIT] = qmap_valid[table_key];
-        end
-        if (in_occupancy) begin
-          mapped = 1'b1;
-          read_value = APB_DATA_W'(status.occupancy_count);
-        end
-        if (in_owner) begin
-          mapped = 1'b1;
-          if (owner_valid[table_queue]) begin
-            read_value[0] = owner_class[table_queue];
-            read_value[OWNER_INGRESS_LSB+:OWNER_PORT_W] = OWNER_PORT_W'(owner_ingress[table_queue]);
-            read_value[OWNER_EGRESS_LSB+:OWNER_PORT_W] = OWNER_PORT_W'(owner_egress[table_queue]);
-            read_value[OWNER_VALID_BIT] = 1'b1;
-          end
+        if (read_occupancy) read_value = APB_DATA_W'(status.occupancy_count);
+        if (read_owner && owner_valid[read_queue]) begin
+          read_value[0] = owner_class[read_queue];
+          read_value[OWNER_INGRESS_LSB+:OWNER_PORT_W] = OWNER_PORT_W'(owner_ingress[read_queue]);
+          read_value[OWNER_EGRESS_LSB+:OWNER_PORT_W] = OWNER_PORT_W'(owner_egress[read_queue]);
+          read_value[OWNER_VALID_BIT] = 1'b1;
         end
       end
     endcase
   end
 
   // Checks made in the setup cycle
-  logic start;
   logic [COMMAND_STREAM_W-1:0] write_stream;
   stream_op_e write_op;
   error_code_e access_error;
@@ -300,7 +335,6 @@ module nat_regs #(
   apb_state_e state_next;
   logic respond;
   error_code_e respond_error;
-  logic [APB_DATA_W-1:0] respond_data;
   logic result_load;
 
   assign result_load = (state == APB_RESPONSE) && stream_cmd.response_valid;
@@ -309,7 +343,6 @@ module nat_regs #(
     state_next = state;
     respond = 1'b0;
     respond_error = ERROR_NONE;
-    respond_data = '0;
     unique case (state)
       APB_IDLE: begin
         if (start) begin
@@ -322,7 +355,6 @@ module nat_regs #(
             state_next = APB_QMAP_CHECK;
           end else begin
             respond = 1'b1;
-            if (!pwrite) respond_data = read_value;
           end
         end
       end
@@ -382,27 +414,17 @@ module nat_regs #(
     end
   end
 
-  // Read data, loaded only when a transfer is answered
-  logic prdata_clk;
-
-  nat_clock_gate #(
-      .FLOPS(APB_DATA_W)
-  ) u_prdata_gate (
-      .clk(clk),
-      .enable(respond | !rst_n),
-      .force_on(power.gate_force),
-      .gated_clk(prdata_clk)
-  );
-
-  always_ff @(posedge prdata_clk) begin
-    if (!rst_n) prdata_q <= '0;
-    else if (respond) prdata_q <= respond_data;
+  // A read answers in the access cycle that follows its setup cycle. Refused reads
+  // answer too, with the zero that an unmapped address reads as.
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_answer <= 1'b0;
+    else read_answer <= start && !pwrite;
   end
 
   // Nothing answers while in reset
   assign pready  = pready_q & rst_n;
   assign pslverr = pslverr_q & rst_n;
-  assign prdata  = prdata_q;
+  assign prdata  = read_answer ? read_value : '0;
 
   // Settings and STATUS
   logic write_control;
@@ -603,7 +625,7 @@ module nat_regs #(
       .write_valid(write_accept && in_mrt),
       .write_group(table_group),
       .write_value(pwdata[MRT_W-1:0]),
-      .read_group(table_group),
+      .read_group(GROUP_W'(read_index)),
       .read_value(mrt_read_value),
       .lookup_group(tables.mrt_group),
       .lookup_value(tables.mrt_value)

@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
 """Check offered eligibility times against the exact (b, r) curve of each stream.
 
-Log lines: ``config STREAM GEN NS_PER_BIT_RAW BURST_BITS REQUESTED|-``, ``request STREAM GEN REQUESTED``, and
-``frame STREAM GEN CHARGE LENGTH_BYTES ARRIVAL ELIGIBILITY`` (unwrapped time LSB, REQUESTED in ns per bit).
+Log lines: ``config STREAM GEN NS_PER_BIT_RAW BURST_BITS REQUESTED|-``, ``request STREAM GEN REQUESTED``,
+``frame STREAM GEN CHARGE LENGTH_BYTES ARRIVAL ELIGIBILITY`` (unwrapped time LSB, REQUESTED in ns per bit)
+and ``measure STREAM GEN FRAMES REQUESTED``. The curve is checked for every configuration. The long-term
+rate is checked only where a test wrote a measure line, because the rate is defined only for a stream
+kept backlogged with frames of one length (the interface specification, section Rate accuracy).
 """
 
 import argparse
@@ -34,6 +37,8 @@ class Configuration:
     burst: int
     requested: Fraction | None
     frames: dict[int, Frame] = field(default_factory=dict)
+    measure_frames: int | None = None
+    measure_requested: Fraction | None = None
 
 
 def parse_requested(text, line_number):
@@ -76,6 +81,17 @@ def parse_log(lines):
             if key not in configurations:
                 raise LogError(f"line {line_number}: request for stream {key[0]} generation {key[1]} before its config")
             configurations[key].requested = parse_requested(words[3], line_number)
+        elif words[0] == "measure" and len(words) == 5:
+            key = (parse_int(words[1], line_number), parse_int(words[2], line_number))
+            if key not in configurations:
+                raise LogError(f"line {line_number}: measure for stream {key[0]} generation {key[1]} before its config")
+            configuration = configurations[key]
+            if configuration.measure_frames is not None:
+                raise LogError(f"line {line_number}: stream {key[0]} generation {key[1]} measured twice")
+            configuration.measure_frames = parse_int(words[3], line_number)
+            if configuration.measure_frames <= 0:
+                raise LogError(f"line {line_number}: measurement needs at least one frame")
+            configuration.measure_requested = parse_requested(words[4], line_number)
         elif words[0] == "frame" and len(words) == 7:
             stream, generation, charge, length, arrival, eligibility = (
                 parse_int(word, line_number) for word in words[1:7])
@@ -115,30 +131,33 @@ def curve_excess(configuration):
     return worst
 
 
-def measure_rate(configuration, frame_limit):
-    """Released rate after the first frame not eligible on arrival, over a backlogged run."""
+def measure_rate(configuration):
+    """Long-term rate in bits per ns over the measured window, or a reason it cannot be taken.
+
+    k0 is the first frame not eligible on arrival. The window is the next N frames, which must all
+    be backlogged (not eligible on arrival) and as long as frame k0.
+    """
     frames = [configuration.frames[c] for c in sorted(configuration.frames)]
+    count = configuration.measure_frames
     first = next((k for k, f in enumerate(frames) if f.eligibility > f.arrival), None)
     if first is None:
-        return None, 0
-    bits = 0
-    count = 0
-    last = first
-    for k in range(first + 1, min(len(frames), first + 1 + frame_limit)):
-        if frames[k].eligibility <= frames[k].arrival:
-            break
-        bits += 8 * frames[k].length
-        count += 1
-        last = k
-    if count == 0:
-        return None, 0
-    span = frames[last].eligibility - frames[first].eligibility
+        return None, "no frame was held back, so the stream was never backlogged"
+    if first + count >= len(frames):
+        return None, f"{len(frames) - first - 1} frames after the first held-back one, {count} needed"
+    window = frames[first:first + count + 1]
+    for frame in window:
+        if frame.length != window[0].length:
+            return None, f"charge {frame.charge} is {frame.length} bytes, the window started with {window[0].length}"
+        if frame.eligibility <= frame.arrival:
+            return None, f"charge {frame.charge} was eligible on arrival, so the stream was not backlogged"
+    span = window[-1].eligibility - window[0].eligibility
     if span <= 0:
-        return Fraction(10**30), count
-    return Fraction(bits * TIME_LSB_PER_NS, span), count
+        return None, "the window spans no time"
+    bits = sum(8 * frame.length for frame in window[1:])
+    return Fraction(bits * TIME_LSB_PER_NS, span), ""
 
 
-def check(configurations, violations, frame_limit, minimum_frames, out):
+def check(configurations, violations, minimum_frames, out):
     checked = 0
     for key in sorted(configurations):
         configuration = configurations[key]
@@ -158,19 +177,22 @@ def check(configurations, violations, frame_limit, minimum_frames, out):
         if excess > 0:
             violations.append(f"{name}: {float(excess):.6f} bits above burst + r * t")
 
-        if configuration.requested is None:
+        if configuration.measure_frames is None:
             continue
-        rate, count = measure_rate(configuration, frame_limit)
+        if configuration.measure_frames < minimum_frames:
+            violations.append(f"{name}: rate measured over {configuration.measure_frames} frames, "
+                              f"{minimum_frames} needed")
+        rate, reason = measure_rate(configuration)
         if rate is None:
+            violations.append(f"{name}: rate cannot be measured, {reason}")
             continue
-        reference = 1 / configuration.requested
-        deviation = (rate / reference - 1) * 10**6
-        print(f"METRIC rate_frames_{name} {count} frames target >= {minimum_frames}", file=out)
-        print(f"METRIC rate_excess_{name} {float(deviation):.6f} ppm target <= 0", file=out)
-        print(f"METRIC rate_shortfall_{name} {float(-deviation):.6f} ppm target <= 1", file=out)
+        deviation = (rate * configuration.measure_requested - 1) * 10**6
+        print(f"METRIC rate_frames_{name} {configuration.measure_frames} frames target >= {minimum_frames}", file=out)
+        print(f"METRIC rate_error_ppm_{name} {float(deviation):.6f} ppm target <= 0", file=out)
+        print(f"METRIC rate_error_ppm_{name} {float(deviation):.6f} ppm target >= -1", file=out)
         if deviation > 0:
             violations.append(f"{name}: released rate {float(deviation):.6f} ppm above the requested rate")
-        if count >= minimum_frames and deviation < -1:
+        if deviation < -1:
             violations.append(f"{name}: released rate {float(-deviation):.6f} ppm below the requested rate")
     return checked
 
@@ -178,10 +200,8 @@ def check(configurations, violations, frame_limit, minimum_frames, out):
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("log")
-    parser.add_argument("--frames", type=int, default=100_000,
-                        help="frames in the rate measurement after the first delayed frame")
     parser.add_argument("--min-frames", type=int, default=100_000,
-                        help="shortest backlogged run held to the 1 ppm lower bound")
+                        help="shortest rate measurement accepted, N of the specification")
     parser.add_argument("--allow-empty", action="store_true",
                         help="pass a log without offered frames")
     args = parser.parse_args(argv)
@@ -193,7 +213,7 @@ def main(argv=None):
         print(f"RATE CHECK ERROR: {error}")
         return 2
 
-    checked = check(configurations, violations, args.frames, args.min_frames, sys.stdout)
+    checked = check(configurations, violations, args.min_frames, sys.stdout)
     print(f"METRIC curve_frames {checked} frames target >= 1")
     if checked == 0 and not args.allow_empty:
         print("RATE CHECK ERROR: no offered frames in the log")

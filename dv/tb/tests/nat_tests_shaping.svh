@@ -1,8 +1,919 @@
 // Tests of the shaping area, included in nat_tb
 
+// Backlogged runs for the rate measurement, one stream per queue and port
+localparam int unsigned SHAPING_BACKLOG_LANES = 8;
+localparam int unsigned SHAPING_BACKLOG_DEPTH = 12;
+localparam int unsigned SHAPING_RATE_WINDOW = 100_000;
+
+typedef struct {
+  int unsigned stream;
+  int unsigned ingress;
+  int unsigned egress;
+  int unsigned length;
+  longint unsigned requested_numerator;
+  longint unsigned requested_denominator;
+  longint unsigned recovery;
+  longint unsigned total;
+  longint unsigned sent;
+  longint unsigned offered;
+  longint unsigned last_eligibility;
+  longint unsigned first_held;
+  longint unsigned first_held_index;
+  longint unsigned window_end;
+  bit held;
+  bit measured;
+  bit backlog_broken;
+  string label;
+} shaping_backlog_lane_t;
+
+shaping_backlog_lane_t shaping_lanes[$];
+longint unsigned shaping_lane_arrivals[SHAPING_BACKLOG_LANES][$];
+bit [BUFFER_W-1:0] shaping_lane_buffers[SHAPING_BACKLOG_LANES][$];
+longint unsigned shaping_lane_bad_spacing[SHAPING_BACKLOG_LANES];
+int unsigned shaping_offers_seen = 0;
+
+// Exact ceil(a * b / c) for the widths used here
+function automatic longint unsigned shaping_ceil_product(longint unsigned a, longint unsigned b,
+                                                         longint unsigned c);
+  logic [127:0] product;
+  product = 128'(a) * 128'(b);
+  return 64'((product + 128'(c) - 1) / 128'(c));
+endfunction
+
+// Eligibility time of an offer on the extended time line, which is never after the offer
+function automatic longint unsigned shaping_offer_time(offer_record_t record);
+  return record.now - 64'(TIME_W'(record.now[TIME_W-1:0] - record.eligibility));
+endfunction
+
+// One lane: its own stream, group, queue and port, at numerator / denominator ns per bit
+task automatic shaping_add_lane(string label, int unsigned stream, int unsigned ingress,
+                                int unsigned egress, int unsigned length, int unsigned burst,
+                                longint unsigned numerator, longint unsigned denominator,
+                                longint unsigned window);
+  shaping_backlog_lane_t lane;
+  longint unsigned raw;
+  int unsigned group;
+  if (shaping_lanes.size() >= SHAPING_BACKLOG_LANES) begin
+    tb_error("too many lanes");
+    return;
+  end
+  lane.label = label;
+  lane.stream = stream;
+  lane.ingress = ingress;
+  lane.egress = egress;
+  lane.length = length;
+  lane.requested_numerator = numerator;
+  lane.requested_denominator = denominator;
+  group = stream % NUM_GROUPS;
+  sched_set(stream, real'(numerator) / real'(denominator), burst, group);
+  group_set(group, 268435455);
+  qmap(egress, ingress, 1'b1, queue_of(egress, ingress, 1'b1));
+
+  // Firmware rounds up to 24 fractional bits
+  raw = shaping_ceil_product(numerator, 64'd1 << 24, denominator);
+  if (model.streams[stream].ns_per_bit != raw)
+    tb_error($sformatf(
+             "%s: ns_per_bit %0d set, %0d expected", label, model.streams[stream].ns_per_bit, raw));
+  lane.recovery = shaping_ceil_product(64'(8 * length), raw, 256);
+
+  // Burst frames go out on arrival, the next one is k0, then the window and a few more
+  lane.total = 64'(burst / (8 * length)) + 1 + window + 4;
+  lane.sent = 0;
+  lane.offered = 0;
+  lane.last_eligibility = now_ext;
+  lane.held = 1'b0;
+  lane.measured = 1'b0;
+  lane.backlog_broken = 1'b0;
+  lane.window_end = window;
+  shaping_lane_arrivals[shaping_lanes.size()].delete();
+  shaping_lane_buffers[shaping_lanes.size()].delete();
+  shaping_lane_bad_spacing[shaping_lanes.size()] = 0;
+  shaping_lanes.push_back(lane);
+
+  if (model.log_file == 0) tb_error("no rate log, so the long-term rate cannot be checked");
+  else
+    $fdisplay(
+        model.log_file,
+        "measure %0d %0d %0d %0d/%0d",
+        stream,
+        model.streams[stream].generation,
+        window,
+        numerator,
+        denominator
+    );
+endtask
+
+// Lane offers in order, with the backlog, spacing and rate window checked on the way
+function automatic void shaping_lane_offer(int lane_index, offer_record_t record);
+  longint unsigned eligibility;
+  longint unsigned arrival;
+  bit [BUFFER_W-1:0] buffer;
+  eligibility = shaping_offer_time(record);
+  arrival = shaping_lane_arrivals[lane_index].pop_front();
+  buffer = shaping_lane_buffers[lane_index].pop_front();
+  if (buffer != record.buffer) begin
+    tb_error($sformatf(
+             "%s: buffer %0d offered, %0d expected",
+             shaping_lanes[lane_index].label,
+             record.buffer,
+             buffer
+             ));
+  end
+
+  // Backlogged frames follow each other by exactly L
+  if (shaping_lanes[lane_index].held && eligibility - shaping_lanes[lane_index].last_eligibility !=
+      shaping_lanes[lane_index].recovery) begin
+    if (shaping_lane_bad_spacing[lane_index] == 0)
+      tb_error($sformatf(
+               "%s: frame %0d eligible %0d LSB after the one before, L is %0d",
+               shaping_lanes[lane_index].label,
+               shaping_lanes[lane_index].offered,
+               eligibility - shaping_lanes[lane_index].last_eligibility,
+               shaping_lanes[lane_index].recovery
+               ));
+    shaping_lane_bad_spacing[lane_index]++;
+  end
+
+  if (!shaping_lanes[lane_index].held) begin
+    if (eligibility > arrival) begin
+      shaping_lanes[lane_index].held = 1'b1;
+      shaping_lanes[lane_index].first_held = eligibility;
+      shaping_lanes[lane_index].first_held_index = shaping_lanes[lane_index].offered;
+    end
+  end else if (!shaping_lanes[lane_index].measured) begin
+    if (eligibility <= arrival) shaping_lanes[lane_index].backlog_broken = 1'b1;
+    if (shaping_lanes[lane_index].offered - shaping_lanes[lane_index].first_held_index ==
+        shaping_lanes[lane_index].window_end) begin
+      shaping_lanes[lane_index].measured = 1'b1;
+      shaping_report_lane_rate(lane_index, eligibility - shaping_lanes[lane_index].first_held);
+    end
+  end
+  shaping_lanes[lane_index].last_eligibility = eligibility;
+  shaping_lanes[lane_index].offered++;
+endfunction
+
+// Long-term rate, never above the requested rate and at most 1 ppm below it
+function automatic void shaping_report_lane_rate(int lane_index, longint unsigned span);
+  logic [127:0] delivered;
+  logic [127:0] allowed;
+  logic signed [127:0] difference;
+  real error_ppm;
+  shaping_backlog_lane_t lane;
+  lane = shaping_lanes[lane_index];
+
+  // Error is bits * (numerator / denominator) / (span in ns) - 1
+  delivered = 128'(lane.window_end) * 128'(8 * lane.length) * 128'(NS) *
+      128'(lane.requested_numerator);
+  allowed = 128'(span) * 128'(lane.requested_denominator);
+  difference = $signed(delivered - allowed);
+  error_ppm = 1.0e6 * real'(difference) / real'(allowed);
+  $display("METRIC rate_error_ppm_%s %0.6f ppm target <= 0", lane.label, error_ppm);
+  $display("METRIC rate_error_ppm_%s %0.6f ppm target >= -1", lane.label, error_ppm);
+  if (lane.backlog_broken)
+    tb_error($sformatf("%s: a frame in the window was eligible on arrival", lane.label));
+  if (delivered > allowed)
+    tb_error($sformatf("%s: released rate %0.6f ppm above the requested rate", lane.label, error_ppm
+             ));
+  if (128'(1_000_000) * delivered < 128'(999_999) * allowed)
+    tb_error($sformatf(
+             "%s: released rate %0.6f ppm below the requested rate", lane.label, -error_ppm));
+endfunction
+
+// Keep every lane fed to its depth and hold local time at most two frames past the last offer
+// of the lane furthest behind, so every frame arrives while its stream is backlogged
+task automatic shaping_run_lanes();
+  bit busy;
+  longint unsigned started;
+  longint unsigned target;
+  longint unsigned step;
+  longint unsigned limit;
+  set_ports_unlimited(1'b1);
+  limit = boost_limit();
+  started = cycle;
+  shaping_offers_seen = offers.size();
+  do begin
+    @(negedge clk);
+    busy = 1'b0;
+
+    // New offers
+    while (shaping_offers_seen < offers.size()) begin
+      offer_record_t record;
+      record = offers[shaping_offers_seen];
+      shaping_offers_seen++;
+      foreach (shaping_lanes[i]) begin
+        if (record.stream == shaping_lanes[i].stream && record.port == shaping_lanes[i].egress)
+          shaping_lane_offer(i, record);
+      end
+    end
+
+    // Refill and pace
+    target = 0;
+    foreach (shaping_lanes[i]) begin
+      if (shaping_lanes[i].offered < shaping_lanes[i].total) begin
+        longint unsigned lane_target;
+        busy = 1'b1;
+        while (shaping_lanes[i].sent < shaping_lanes[i].total &&
+               shaping_lanes[i].sent - shaping_lanes[i].offered < SHAPING_BACKLOG_DEPTH) begin
+          bit [BUFFER_W-1:0] buffer;
+          buffer = new_buffer();
+          send(buffer, shaping_lanes[i].length, shaping_lanes[i].stream, shaping_lanes[i].ingress,
+               shaping_lanes[i].egress, 1'b1, now_ext);
+          shaping_lane_arrivals[i].push_back(now_ext);
+          shaping_lane_buffers[i].push_back(buffer);
+          shaping_lanes[i].sent++;
+        end
+        lane_target = shaping_lanes[i].last_eligibility + 2 * shaping_lanes[i].recovery;
+        if (target == 0 || lane_target < target) target = lane_target;
+      end
+    end
+    step = (busy && target > now_ext + TIME_STEP) ? target - now_ext - TIME_STEP : 0;
+    time_boost <= (step < limit) ? step : limit;
+  end while (busy);
+  time_boost <= 0;
+  @(posedge clk);
+  set_ports_unlimited(1'b0);
+  $display("INFO %0d backlogged lanes done in %0d cycles", shaping_lanes.size(), cycle - started);
+
+  foreach (shaping_lanes[i]) begin
+    if (!shaping_lanes[i].measured)
+      tb_error($sformatf("%s: window not completed", shaping_lanes[i].label));
+    check_stream_counters(shaping_lanes[i].stream);
+  end
+endtask
+
+// Rate accuracy at four rates and the burst-long case, in two runs of lanes with like frame times
+task automatic test_rate_accuracy();
+  longint unsigned window;
+  window = SHAPING_RATE_WINDOW;
+  void'($value$plusargs("RATE_WINDOW=%d", window));
+  set_sweep_interval(16);
+
+  // About 55 ns per frame. At 0.1 ns per bit a 69-byte frame rounds L up by 0.94 LSB.
+  shaping_lanes.delete();
+  shaping_add_lane("ns_per_bit_0p1", 300, 0, 0, 69, 2 * 8 * 69, 1, 10, window);
+  shaping_add_lane("burst_long", 301, 1, 1, 65, 8 * 65, 1_677_728 * 2 + 1, 64'd1 << 25, window);
+  shaping_run_lanes();
+
+  // About 84 us per frame
+  shaping_lanes.delete();
+  shaping_add_lane("ns_per_bit_1", 302, 2, 2, 10500, 2 * 8 * 10500, 1, 1, window);
+  shaping_add_lane("ns_per_bit_8", 303, 3, 3, 1313, 2 * 8 * 1313, 8, 1, window);
+  shaping_add_lane("ns_per_bit_500_3", 304, 4, 4, 63, 2 * 8 * 63, 500, 3, window);
+  shaping_run_lanes();
+  drain(100 * US);
+  check_global_counters();
+endtask
+
+// Burst-long frames: every backlogged frame exactly L after the one before. The request is
+// 1/8 step above a whole ns_per_bit, so firmware rounding alone costs 0.52 ppm and one lost LSB
+// per frame (0.29 ppm) would break the 1 ppm bound.
+task automatic test_burst_long_rate();
+  longint unsigned window;
+  window = SHAPING_RATE_WINDOW;
+  void'($value$plusargs("RATE_WINDOW=%d", window));
+  set_sweep_interval(16);
+  shaping_lanes.delete();
+  shaping_add_lane("burst_long", 301, 5, 6, 65, 8 * 65, 1_677_728 * 8 + 1, 64'd1 << 27, window);
+  shaping_run_lanes();
+  if (shaping_lane_bad_spacing[0] != 0)
+    tb_error($sformatf(
+             "burst-long frames: %0d not L after the one before", shaping_lane_bad_spacing[0]));
+  drain(10 * US);
+  check_global_counters();
+endtask
+
+// Exact bucket update of the interface specification, written apart from the model so the
+// directed tests below have their own expected times (extended time, no wrap in these tests)
+longint unsigned shaping_spec_rate[int unsigned];
+longint unsigned shaping_spec_burst[int unsigned];
+longint unsigned shaping_spec_e2f[int unsigned];
+longint unsigned shaping_spec_bucket[int unsigned];
+int unsigned shaping_spec_group[int unsigned];
+longint unsigned shaping_spec_group_time[int unsigned];
+bit shaping_spec_group_valid[int unsigned];
+longint unsigned shaping_spec_mrt[int unsigned];
+bit shaping_spec_charged[int unsigned];
+
+function automatic longint unsigned shaping_spec_later(longint unsigned x, longint unsigned y);
+  return (x > y) ? x : y;
+endfunction
+
+// First WRITE: the bucket is full for every admissible arrival
+function automatic void shaping_spec_configure(int unsigned stream, real ns_per_bit,
+                                               int unsigned burst, int unsigned group);
+  longint unsigned raw;
+  raw = longint'($ceil(ns_per_bit * 16777216.0));
+  shaping_spec_rate[stream] = raw;
+  shaping_spec_burst[stream] = burst;
+  shaping_spec_e2f[stream] = 64'((128'(burst) * 128'(raw)) >> 8);
+  shaping_spec_group[stream] = group;
+  if (!shaping_spec_bucket.exists(stream)) begin
+    shaping_spec_bucket[stream]  = 0;
+    shaping_spec_charged[stream] = 1'b0;
+  end
+  if (!shaping_spec_group_valid.exists(group)) shaping_spec_group_valid[group] = 1'b0;
+endfunction
+
+function automatic void shaping_spec_group_set(int unsigned group, int unsigned mrt_ns);
+  shaping_spec_mrt[group] = mrt_ns;
+  if (!shaping_spec_group_valid.exists(group)) shaping_spec_group_valid[group] = 1'b0;
+endfunction
+
+// One frame that passed checks 1 to 3 and found a credit, giving keep and E
+function automatic bit shaping_spec_frame(int unsigned stream, int unsigned length,
+                                          longint unsigned arrival,
+                                          output longint unsigned eligibility);
+  longint unsigned recovery;
+  longint unsigned start;
+  longint unsigned finish;
+  int unsigned group;
+  group = shaping_spec_group[stream];
+  recovery = shaping_ceil_product(64'(8 * length), shaping_spec_rate[stream], 256);
+  start = shaping_spec_bucket[stream] + recovery;
+  finish = shaping_spec_bucket[stream] + shaping_spec_e2f[stream];
+  eligibility = shaping_spec_later(arrival, start);
+  if (shaping_spec_group_valid[group])
+    eligibility = shaping_spec_later(eligibility, shaping_spec_group_time[group]);
+  if (8 * length > shaping_spec_burst[stream]) return 1'b0;
+  if (eligibility > arrival + (64'(shaping_spec_mrt[group]) << 16)) return 1'b0;
+  shaping_spec_group_time[group] = eligibility;
+  shaping_spec_group_valid[group] = 1'b1;
+  shaping_spec_charged[stream] = 1'b1;
+  if (eligibility < finish) shaping_spec_bucket[stream] = start;
+  else if (8 * length == shaping_spec_burst[stream]) shaping_spec_bucket[stream] = eligibility;
+  else shaping_spec_bucket[stream] = eligibility - shaping_spec_e2f[stream] + recovery;
+  return 1'b1;
+endfunction
+
+// Result checks against the reference
+task automatic shaping_expect_offer(string what, bit [BUFFER_W-1:0] buffer, int port,
+                                    longint unsigned eligibility);
+  int index;
+  index = find_offer(buffer, port);
+  if (index < 0) tb_error($sformatf("%s: buffer %0d not offered on port %0d", what, buffer, port));
+  else if (offers[index].eligibility != TIME_W'(eligibility))
+    tb_error(
+        $sformatf(
+        "%s: eligible at %h, expected %h", what, offers[index].eligibility, TIME_W'(eligibility)));
+endtask
+
+task automatic shaping_expect_released(string what, bit [BUFFER_W-1:0] buffer, int count);
+  if (count_releases(buffer) != count)
+    tb_error($sformatf(
+             "%s: buffer %0d released %0d times, expected %0d",
+             what,
+             buffer,
+             count_releases(
+                 buffer
+             ),
+             count
+             ));
+endtask
+
+task automatic shaping_expect_counts(int unsigned stream, int unsigned pass_expected,
+                                     int unsigned discard_expected);
+  bit [31:0] pass;
+  bit [31:0] discard;
+  bit [31:0] config_value;
+  bit [47:0] bucket;
+  stream_read(stream, pass, discard, config_value, bucket);
+  if (pass != pass_expected || discard != discard_expected)
+    tb_error($sformatf(
+             "stream %0d pass %0d discard %0d, expected %0d and %0d",
+             stream,
+             pass,
+             discard,
+             pass_expected,
+             discard_expected
+             ));
+endtask
+
+task automatic shaping_expect_bucket(int unsigned stream);
+  bit [31:0] pass;
+  bit [31:0] discard;
+  bit [31:0] config_value;
+  bit [47:0] bucket;
+  if (!shaping_spec_charged[stream]) return;
+  stream_read(stream, pass, discard, config_value, bucket);
+  if (bucket != TIME_W'(shaping_spec_bucket[stream]))
+    tb_error(
+        $sformatf(
+        "stream %0d bucket %h, expected %h", stream, bucket, TIME_W'(shaping_spec_bucket[stream])));
+endtask
+
+task automatic shaping_expect_global(bit [APB_ADDR_W-1:0] address, int unsigned value, string what);
+  bit [31:0] data;
+  bit error;
+  apb_read(address, data, error);
+  if (data != value) tb_error($sformatf("%s count %0d, expected %0d", what, data, value));
+endtask
+
+// An idle group swept only through unconfigured stream indices
+task automatic test_group_clamp_unconfigured();
+  longint unsigned start;
+  longint unsigned eligibility;
+  bit [BUFFER_W-1:0] buffers[4];
+  bit [31:0] pass;
+  bit [31:0] discard;
+  bit [31:0] config_value;
+  bit [47:0] bucket;
+
+  set_sweep_interval(64);
+  sched_set(17, 500.0, 12176, 57);
+  group_set(57, 10000000);
+  qmap(3, 5, 1, 57);
+  shaping_spec_configure(17, 500.0, 12176, 57);
+  shaping_spec_group_set(57, 10000000);
+
+  // The second frame leaves G 6.088 ms after the first
+  start = now_ext - 2 * US;
+  for (int k = 0; k < 2; k++) begin
+    buffers[k] = new_buffer();
+    send(buffers[k], 1522, 17, 5, 3, 1'b1, start + k * US);
+  end
+  drain(200 * US);
+  for (int k = 0; k < 2; k++) begin
+    if (!shaping_spec_frame(17, 1522, start + k * US, eligibility)) tb_error("reference discards");
+    shaping_expect_offer($sformatf("frame %0d before the idle time", k + 1), buffers[k], 3,
+                         eligibility);
+  end
+
+  // Idle for 3 s. The sweeper reaches group 57 only with streams 57, 185 and so on, all unconfigured.
+  set_sweep_interval(4);
+  advance_time(3 * SECOND);
+  set_sweep_interval(64);
+
+  start = now_ext - US;
+  for (int k = 2; k < 4; k++) begin
+    buffers[k] = new_buffer();
+    send(buffers[k], 1522, 17, 5, 3, 1'b1, start + (k - 2) * 100 * NS);
+  end
+  relay.wait_idle();
+  wait_cycles(100);
+  shaping_expect_offer("first frame after the idle time", buffers[2], 3, start);
+  drain(200 * US);
+  shaping_expect_offer("second frame after the idle time", buffers[3], 3,
+                       start + 64'd12176 * 500 * NS);
+  shaping_expect_released("frames after the idle time", buffers[2], 0);
+  shaping_expect_released("frames after the idle time", buffers[3], 0);
+  stream_read(17, pass, discard, config_value, bucket);
+  if (pass != 4 || discard != 0)
+    tb_error($sformatf("stream 17 pass %0d discard %0d, expected 4 and 0", pass, discard));
+  check_global_counters();
+endtask
+
+// Copies whose first copy fails check 2 or check 6 leave the chain open for the next copy
+task automatic test_copy_chain();
+  int unsigned fill_queue;
+  longint unsigned arrival;
+  longint unsigned eligibility;
+  longint unsigned recovery;
+  bit [BUFFER_W-1:0] frame;
+  bit [BUFFER_W-1:0] next;
+  bit [31:0] data;
+  bit error;
+  longint unsigned target;
+
+  set_sweep_interval(64);
+  sched_set(70, 8.0, 8 * 1000, 70);
+  group_set(70, 1000000);
+  qmap(4, 5, 1, queue_of(4, 5, 1));
+  qmap(6, 5, 1, queue_of(6, 5, 1));
+  shaping_spec_configure(70, 8.0, 8 * 1000, 70);
+  shaping_spec_group_set(70, 1000000);
+  recovery = 64'd8000 * 8 * NS;
+
+  // First copy unmapped (no entry for egress 3), then two mapped copies, then the next frame
+  arrival = now_ext - US;
+  frame = new_buffer();
+  next = new_buffer();
+  send(frame, 1000, 70, 5, 3, 1'b1, arrival);
+  send(frame, 1000, 70, 5, 4, 1'b1, arrival);
+  send(frame, 1000, 70, 5, 6, 1'b1, arrival);
+  send(next, 1000, 70, 5, 4, 1'b1, arrival + 100 * NS);
+  drain(20 * US);
+  if (!shaping_spec_frame(70, 1000, arrival, eligibility)) tb_error("reference discards");
+  shaping_expect_offer("second copy after an unmapped one", frame, 4, eligibility);
+  shaping_expect_offer("third copy after an unmapped one", frame, 6, eligibility);
+  shaping_expect_released("copies after an unmapped one", frame, 1);
+  if (!shaping_spec_frame(70, 1000, arrival + 100 * NS, eligibility))
+    tb_error("reference discards");
+  if (eligibility != arrival + recovery) tb_error("reference disagrees with one charge");
+  shaping_expect_offer("frame after the copies", next, 4, eligibility);
+  shaping_expect_counts(70, 3, 0);
+  shaping_expect_global(REG_COUNT_UNMAPPED, 1, "unmapped");
+
+  // Pool emptied by frames held on a stalled port
+  advance_time(2 * MS);
+  sched_set(71, 0.05, 8 * 64 * 4200, 71);
+  group_set(71, 1000000);
+  fill_queue = queue_of(0, 1, 1);
+  qmap(0, 1, 1, fill_queue);
+  to_negedge();
+  set_port_enable(0, 1'b0);
+  for (int k = 0; k < NUM_DESCRIPTORS; k++) send(new_buffer(), 64, 71, 1, 0, 1'b1, now_ext);
+  relay.wait_idle();
+  wait_cycles(200);
+  apb_read(REG_POOL_FREE, data, error);
+  if (data != 0) tb_error($sformatf("POOL_FREE %0d with the pool filled", data));
+
+  // First copy finds no credit
+  arrival = now_ext - US;
+  frame = new_buffer();
+  next = new_buffer();
+  send(frame, 1000, 70, 5, 4, 1'b1, arrival);
+  relay.wait_idle();
+  wait_cycles(200);
+  shaping_expect_released("copy without a credit", frame, 1);
+
+  // Two credits back, then the second copy and the next frame
+  target = offer_count + 2;
+  to_negedge();
+  set_port_enable(0, 1'b1);
+  while (offer_count < target) @(negedge clk);
+  set_port_enable(0, 1'b0);
+  wait_cycles(300);
+  apb_read(REG_POOL_FREE, data, error);
+  if (data != 2) tb_error($sformatf("POOL_FREE %0d after two transfers, expected 2", data));
+  send(frame, 1000, 70, 5, 6, 1'b1, arrival);
+  send(next, 1000, 70, 5, 6, 1'b1, arrival + 100 * NS);
+  relay.wait_idle();
+  wait_cycles(200);
+  to_negedge();
+  set_port_enable(0, 1'b1);
+  set_ports_unlimited(1'b1);
+  drain(0);
+  set_ports_unlimited(1'b0);
+  if (!shaping_spec_frame(70, 1000, arrival, eligibility)) tb_error("reference discards");
+  shaping_expect_offer("second copy after a pool discard", frame, 6, eligibility);
+  shaping_expect_released("copies after a pool discard", frame, 1);
+  if (!shaping_spec_frame(70, 1000, arrival + 100 * NS, eligibility))
+    tb_error("reference discards");
+  if (eligibility != arrival + recovery) tb_error("reference disagrees with one charge");
+  shaping_expect_offer("frame after the copies", next, 6, eligibility);
+  shaping_expect_counts(70, 5, 1);
+  shaping_expect_global(REG_COUNT_POOL, 1, "pool");
+  check_stream_counters(71);
+  check_global_counters();
+endtask
+
+// The worked example with every frame copied to ports 3 and 4, then copies split apart
+task automatic test_example_multicast();
+  bit [BUFFER_W-1:0] buffers[3];
+  bit [BUFFER_W-1:0] other;
+  longint unsigned arrival[3];
+  longint unsigned eligibility;
+  longint unsigned gap;
+  int unsigned pass_expected;
+  int unsigned discard_expected;
+  bit [31:0] pass;
+  bit [31:0] discard;
+  bit [31:0] config_value;
+  bit [47:0] bucket;
+
+  set_sweep_interval(64);
+  sched_set(17, 500.0, 12176, 57);
+  sched_set(18, 8.0, 8 * 1522, 58);
+  group_set(57, 10000000);
+  group_set(58, 10000000);
+  qmap(3, 5, 1, 57);
+  qmap(4, 5, 1, 65);
+  qmap(4, 2, 1, 66);
+  shaping_spec_configure(17, 500.0, 12176, 57);
+  shaping_spec_group_set(57, 10000000);
+  gap = port_frame_time(5, 1522);
+
+  // Copies side by side, the port order swapped for frame 2
+  for (int k = 0; k < 3; k++) begin
+    arrival[k] = now_ext - 3 * gap + k * gap;
+    buffers[k] = new_buffer();
+    send(buffers[k], 1522, 17, 5, (k == 1) ? 4 : 3, 1'b1, arrival[k]);
+    send(buffers[k], 1522, 17, 5, (k == 1) ? 3 : 4, 1'b1, arrival[k]);
+  end
+  drain(500 * US);
+  for (int k = 0; k < 3; k++) begin
+    if (shaping_spec_frame(17, 1522, arrival[k], eligibility)) begin
+      shaping_expect_offer($sformatf("frame %0d on port 3", k + 1), buffers[k], 3, eligibility);
+      shaping_expect_offer($sformatf("frame %0d on port 4", k + 1), buffers[k], 4, eligibility);
+    end else begin
+      shaping_expect_released($sformatf("frame %0d", k + 1), buffers[k], 2);
+    end
+  end
+  if (shaping_spec_bucket[17] != arrival[0] + 64'd12176 * 500 * NS)
+    tb_error("reference does not follow the worked example");
+  stream_read(17, pass, discard, config_value, bucket);
+  if (pass != 4 || discard != 2 || bucket != TIME_W'(shaping_spec_bucket[17]))
+    tb_error($sformatf(
+             "stream 17 pass %0d discard %0d bucket %h, expected 4, 2 and %h",
+             pass,
+             discard,
+             bucket,
+             TIME_W'(shaping_spec_bucket[17])
+             ));
+  pass_expected = 4;
+  discard_expected = 2;
+
+  // A frame of stream 18 between the two copies makes the second a frame of its own
+  advance_time(20 * MS);
+  for (int k = 0; k < 2; k++) begin
+    arrival[k] = now_ext - 2 * gap + k * gap;
+    buffers[k] = new_buffer();
+  end
+  other = new_buffer();
+  send(buffers[0], 1522, 17, 5, 3, 1'b1, arrival[0]);
+  send(other, 1522, 18, 2, 4, 1'b1, arrival[0]);
+  send(buffers[0], 1522, 17, 5, 4, 1'b1, arrival[0]);
+  send(buffers[1], 1522, 17, 5, 3, 1'b1, arrival[1]);
+  send(buffers[1], 1522, 17, 5, 4, 1'b1, arrival[1]);
+  drain(500 * US);
+  for (int copy = 0; copy < 2; copy++) begin
+    if (!shaping_spec_frame(17, 1522, arrival[0], eligibility))
+      tb_error("reference discards a split copy");
+    shaping_expect_offer($sformatf("split copy %0d", copy + 1), buffers[0], copy ? 4 : 3,
+                         eligibility);
+  end
+  if (shaping_spec_frame(17, 1522, arrival[1], eligibility))
+    tb_error("reference keeps the frame behind a split copy");
+  shaping_expect_released("frame behind a split copy", buffers[1], 2);
+  pass_expected += 2;
+  discard_expected += 2;
+
+  // A stream READ between two copies changes nothing
+  advance_time(20 * MS);
+  for (int k = 0; k < 2; k++) begin
+    arrival[k] = now_ext - 2 * gap + k * gap;
+    buffers[k] = new_buffer();
+  end
+  send(buffers[0], 1522, 17, 5, 3, 1'b1, arrival[0]);
+  relay.wait_idle();
+  wait_cycles(100);
+  stream_read(17, pass, discard, config_value, bucket);
+  send(buffers[0], 1522, 17, 5, 4, 1'b1, arrival[0]);
+  send(buffers[1], 1522, 17, 5, 3, 1'b1, arrival[1]);
+  drain(500 * US);
+  if (!shaping_spec_frame(17, 1522, arrival[0], eligibility)) tb_error("reference discards");
+  shaping_expect_offer("copy before a READ", buffers[0], 3, eligibility);
+  shaping_expect_offer("copy after a READ", buffers[0], 4, eligibility);
+  if (!shaping_spec_frame(17, 1522, arrival[1], eligibility)) tb_error("reference discards");
+  shaping_expect_offer("frame after copies split by a READ", buffers[1], 3, eligibility);
+  pass_expected += 3;
+  shaping_expect_counts(17, pass_expected, discard_expected);
+  check_stream_counters(18);
+  check_global_counters();
+endtask
+
+// Frames of streams 17 and 18 of group 57 at 2, 4 and 6 cycles, stream 20 of group 58 beside
+// them. Stream 17 is slow and held back, the others have a full bucket, so their E is the G
+// that the frame just ahead left (or their own arrival for stream 20).
+task automatic test_same_stream_group();
+  int orders[6][4] = '{
+      '{17, 18, -1, -1},
+      '{17, 18, 17, -1},
+      '{17, 17, 18, -1},
+      '{17, 18, 18, 17},
+      '{17, 20, 17, 18},
+      '{18, 17, 20, 18}
+  };
+  int spacings[4] = '{2, 4, 6, 1};
+  longint unsigned start;
+  longint unsigned eligibility;
+  bit [BUFFER_W-1:0] buffer;
+  bit [BUFFER_W-1:0] buffers[4];
+  longint unsigned expected[4];
+  bit kept[4];
+  int ports[int] = '{17: 5, 18: 4, 20: 2};
+  int unsigned held_by_group = 0;
+
+  set_sweep_interval(64);
+  sched_set(17, 8.0, 8 * 512, 57);
+  sched_set(18, 0.1, 8 * 1500 * 4, 57);
+  sched_set(20, 0.1, 8 * 1500 * 4, 58);
+  group_set(57, 1000000);
+  group_set(58, 1000000);
+  qmap(3, 5, 1, 57);
+  qmap(3, 4, 1, 56);
+  qmap(3, 2, 1, 55);
+  shaping_spec_configure(17, 8.0, 8 * 512, 57);
+  shaping_spec_configure(18, 0.1, 8 * 1500 * 4, 57);
+  shaping_spec_configure(20, 0.1, 8 * 1500 * 4, 58);
+  shaping_spec_group_set(57, 1000000);
+  shaping_spec_group_set(58, 1000000);
+
+  foreach (spacings[g]) begin
+    foreach (orders[o]) begin
+      // Stream 17 primed 20 us back, so its next frame is held 12.768 us
+      advance_time(2 * MS);
+      start  = now_ext - US;
+      buffer = new_buffer();
+      send(buffer, 512, 17, 5, 3, 1'b1, start - 20 * US);
+      relay.wait_idle();
+      wait_cycles(40);
+      if (!shaping_spec_frame(17, 512, start - 20 * US, eligibility))
+        tb_error("reference discards");
+      for (int k = 0; k < 4; k++) begin
+        int stream;
+        int unsigned length;
+        stream = orders[o][k];
+        if (stream < 0) continue;
+        length = (stream == 17) ? 512 : 64 + 64 * k;
+        buffers[k] = new_buffer();
+        send(buffers[k], length, stream, ports[stream], 3, 1'b1, start + k,
+             (k == 0) ? 0 : spacings[g] - 1);
+        kept[k] = shaping_spec_frame(stream, length, start + k, expected[k]);
+        if (stream != 17 && kept[k] && expected[k] > start + k) held_by_group++;
+      end
+      drain(20 * US);
+      for (int k = 0; k < 4; k++) begin
+        string what;
+        if (orders[o][k] < 0) continue;
+        what = $sformatf("spacing %0d, order %0d, frame %0d (stream %0d)", spacings[g], o, k,
+                         orders[o][k]);
+        if (kept[k]) shaping_expect_offer(what, buffers[k], 3, expected[k]);
+        else shaping_expect_released(what, buffers[k], 1);
+      end
+      shaping_expect_bucket(17);
+      shaping_expect_bucket(18);
+      shaping_expect_bucket(20);
+    end
+  end
+  $display("INFO %0d frames of streams 18 and 20 held by the group time", held_by_group);
+  if (held_by_group == 0) tb_error("no frame held by the group time");
+  check_stream_counters(17);
+  check_stream_counters(18);
+  check_stream_counters(20);
+endtask
+
+// The worked example with frame 2 queued across a DISABLE and ENABLE, a WRITE with the same
+// values and a WRITE with another rate. No command refills the bucket.
+task automatic test_rate_disable_enable();
+  longint unsigned gap;
+  longint unsigned arrival;
+  longint unsigned eligibility;
+  longint unsigned previous;
+  bit [BUFFER_W-1:0] buffers[6];
+  longint unsigned expected[6];
+  int index;
+
+  set_sweep_interval(64);
+  sched_set(17, 500.0, 12176, 57);
+  group_set(57, 268435455);
+  qmap(3, 5, 1, 57);
+  shaping_spec_configure(17, 500.0, 12176, 57);
+  shaping_spec_group_set(57, 268435455);
+  gap = port_frame_time(5, 1522);
+
+  // Frames 1 and 2; frame 2 waits 6.088 ms in queue 57
+  arrival = now_ext - 2 * gap;
+  for (int k = 0; k < 2; k++) begin
+    buffers[k] = new_buffer();
+    send(buffers[k], 1522, 17, 5, 3, 1'b1, arrival + k * gap);
+    void'(shaping_spec_frame(17, 1522, arrival + k * gap, expected[k]));
+  end
+  relay.wait_idle();
+  wait_cycles(100);
+  if (find_offer(buffers[1]) >= 0) tb_error("frame 2 offered before the commands");
+
+  // DISABLE and ENABLE with frame 2 queued, then frame 3
+  stream_op(17, STREAM_OP_DISABLE);
+  stream_op(17, STREAM_OP_ENABLE);
+  buffers[2] = new_buffer();
+  send(buffers[2], 1522, 17, 5, 3, 1'b1, now_ext);
+  void'(shaping_spec_frame(17, 1522, now_ext, expected[2]));
+  relay.wait_idle();
+  wait_cycles(100);
+
+  // Same values written again, then frame 4
+  sched_set(17, 500.0, 12176, 57);
+  buffers[3] = new_buffer();
+  send(buffers[3], 1522, 17, 5, 3, 1'b1, now_ext);
+  void'(shaping_spec_frame(17, 1522, now_ext, expected[3]));
+  relay.wait_idle();
+  wait_cycles(100);
+
+  // Twice the rate, then frames 5 and 6
+  sched_set(17, 250.0, 12176, 57);
+  shaping_spec_configure(17, 250.0, 12176, 57);
+  for (int k = 4; k < 6; k++) begin
+    buffers[k] = new_buffer();
+    send(buffers[k], 1522, 17, 5, 3, 1'b1, now_ext);
+    void'(shaping_spec_frame(17, 1522, now_ext, expected[k]));
+  end
+  drain(500 * US);
+
+  previous = 0;
+  for (int k = 0; k < 6; k++) begin
+    shaping_expect_offer($sformatf("frame %0d", k + 1), buffers[k], 3, expected[k]);
+    if (k > 0 && expected[k] < previous + 64'd12176 * ((k >= 4) ? 250 : 500) * NS)
+      tb_error($sformatf("reference refills the bucket before frame %0d", k + 1));
+    previous = expected[k];
+  end
+  shaping_expect_bucket(17);
+  check_stream_counters(17);
+endtask
+
+// READ of unconfigured rows right after reset, with the RAM first left holding old rows
+bit [APB_ADDR_W-1:0] shaping_unconfigured_read_registers[5] = '{
+    REG_STREAM_RATE_LO,
+    REG_STREAM_RATE_HI,
+    REG_STREAM_BURST,
+    REG_STREAM_E2F_LO,
+    REG_STREAM_E2F_HI
+};
+
+task automatic shaping_expect_unconfigured_read(int unsigned stream, string what);
+  bit [31:0] pass;
+  bit [31:0] discard;
+  bit [31:0] config_value;
+  bit [47:0] bucket;
+  bit [31:0] data;
+  bit error;
+  stream_read(stream, pass, discard, config_value, bucket);
+  if (pass != 0 || discard != 0 || config_value != 0 || bucket != 0)
+    tb_error($sformatf(
+             "%s: stream %0d reads pass %h discard %h config %h bucket %h",
+             what,
+             stream,
+             pass,
+             discard,
+             config_value,
+             bucket
+             ));
+  foreach (shaping_unconfigured_read_registers[i]) begin
+    apb_read(shaping_unconfigured_read_registers[i], data, error);
+    if (data != 0 || error)
+      tb_error($sformatf(
+               "%s: stream %0d register %h reads %h",
+               what,
+               stream,
+               shaping_unconfigured_read_registers[i],
+               data
+               ));
+  end
+endtask
+
+task automatic test_unconfigured_read_random_ram();
+  int unsigned samples[$];
+  bit [BUFFER_W-1:0] buffer;
+  longint unsigned arrival;
+
+  // Whatever the RAM starts with after power-up
+  shaping_expect_unconfigured_read(0, "first READ after power-up");
+  shaping_expect_unconfigured_read(NUM_STREAMS - 1, "READ after power-up");
+  for (int k = 0; k < 8; k++)
+    shaping_expect_unconfigured_read(rng.below(NUM_STREAMS), "READ after power-up");
+
+  // Every row written and used, then a reset, which leaves the RAM as it was
+  set_sweep_interval(16);
+  qmap(1, 1, 0, queue_of(1, 1, 0));
+  for (int s = 0; s < NUM_STREAMS; s++) begin
+    sched_set(s, 0.05 + real'(rng.below(4000)) / 1000.0, 8 * rng.range(1522, 9000), rng.below(
+              NUM_GROUPS), rng.percent(80));
+    group_set(s % NUM_GROUPS, rng.range(1000, 2000000));
+    if (s % 8 == 0) send(new_buffer(), rng.range(64, 1522), s, 1, 1, 1'b0, now_ext);
+  end
+  drain(10 * US);
+  reset_block(4 + rng.below(8));
+
+  samples = '{0, 1, 17, NUM_STREAMS - 1};
+  for (int k = 0; k < 12; k++) samples.push_back(rng.below(NUM_STREAMS));
+  foreach (samples[i])
+    shaping_expect_unconfigured_read(samples[i], "READ of an old row after reset");
+
+  // Full sweeps over the old rows, then a first WRITE must start with a full bucket
+  set_sweep_interval(4);
+  advance_time(50 * MS);
+  wait_cycles(3 * 4 * NUM_STREAMS);
+  foreach (samples[i])
+    shaping_expect_unconfigured_read(samples[i], "READ of an old row after sweeps");
+  sched_set(samples[4], 8.0, 8 * 1000, 3);
+  group_set(3, 1000000);
+  qmap(1, 1, 0, queue_of(1, 1, 0));
+  shaping_spec_configure(samples[4], 8.0, 8 * 1000, 3);
+  shaping_spec_group_set(3, 1000000);
+  buffer  = new_buffer();
+  arrival = now_ext - US;
+  send(buffer, 1000, samples[4], 1, 1, 1'b0, arrival);
+  send(new_buffer(), 64, samples[5] == samples[4] ? (samples[4] + 1) % NUM_STREAMS : samples[5], 1,
+       1, 1'b0, arrival);
+  drain(20 * US);
+  shaping_expect_offer("first frame of a stream written after reset", buffer, 1, arrival);
+  check_stream_counters(samples[4]);
+  check_global_counters();
+  shaping_expect_unconfigured_read(
+      samples[6] == samples[4] ? (samples[4] + 2) % NUM_STREAMS : samples[6], "READ at the end");
+endtask
+
 task automatic run_shaping_test(string name, output bit found);
   found = 1'b1;
   case (name)
+    "rate_accuracy": test_rate_accuracy();
+    "burst_long_rate": test_burst_long_rate();
+    "group_clamp_unconfigured": test_group_clamp_unconfigured();
+    "copy_chain": test_copy_chain();
+    "example_multicast": test_example_multicast();
+    "same_stream_group": test_same_stream_group();
+    "rate_disable_enable": test_rate_disable_enable();
+    "unconfigured_read_random_ram": test_unconfigured_read_random_ram();
     default: found = 1'b0;
   endcase
 endtask
@@ -10,6 +921,10 @@ endtask
 // Cycle budget of a test in this file, 0 for the default
 function automatic longint unsigned shaping_budget(string name);
   case (name)
+    "rate_accuracy": return 4_000_000;
+    "burst_long_rate": return 2_000_000;
+    "group_clamp_unconfigured": return 600_000;
+    "unconfigured_read_random_ram": return 1_500_000;
     default: return 0;
   endcase
 endfunction

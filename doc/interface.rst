@@ -318,8 +318,10 @@ Format
 ``local_time``, arrival times, eligibility times and bucket times are 48-bit
 unsigned nanoseconds with 16 fractional bits. One LSB is 2^-16 ns, and the counter
 wraps every 2^32 ns (4.295 s). Local time never moves backwards, may stand still
-and must advance by less than 2^47 LSB per cycle. It must be synchronous to
-``clk``.
+and must advance by less than 2^40 LSB (16.8 ms) per cycle. It must be
+synchronous to ``clk``. The step limit is far above the 2.083 ns of a real clock
+cycle and keeps local time from jumping more than 2^47 LSB past a pending head
+before the watch has compared it.
 
 Times are compared modulo 2^48:
 

@@ -2,6 +2,7 @@
 """Run the top-level tests and judge each from its log."""
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shlex
@@ -15,14 +16,38 @@ ROOT = DV.parent
 TOP = "nat_tb"
 
 
+class Test:
+    """One line of a test list: name, seeds, options and the bench it runs on."""
+
+    def __init__(self, name, seeds, random_init=False, top=TOP, filelist="dv/tb.f"):
+        self.name = name
+        self.seeds = seeds
+        self.random_init = random_init
+        self.top = top
+        self.filelist = filelist
+
+    @property
+    def unit(self):
+        return self.top != TOP
+
+
 def read_list(path):
+    # name seed [seed...] [random-init] [@ top filelist]
     tests = []
     for line in path.read_text().splitlines():
         words = line.split("#", 1)[0].split()
         if not words:
             continue
+        bench = []
+        if "@" in words:
+            at = words.index("@")
+            words, bench = words[:at], words[at + 1:]
+            if len(bench) != 2:
+                raise SystemExit(f"{path}: expected '@ top filelist' in: {line}")
+        random_init = "random-init" in words
+        words = [word for word in words if word != "random-init"]
         seeds = [int(word) for word in words[1:]] or [1]
-        tests.append((words[0], seeds))
+        tests.append(Test(words[0], seeds, random_init, *bench))
     return tests
 
 
@@ -43,7 +68,8 @@ def expand(template, fields):
     return template
 
 
-def run_one(name, seed, build, timeout):
+def run_one(test, seed, build, timeout):
+    name = test.name
     logs = build / "logs"
     logs.mkdir(parents=True, exist_ok=True)
     log = logs / f"{name}_{seed}.log"
@@ -52,12 +78,18 @@ def run_one(name, seed, build, timeout):
         stale.unlink()
 
     plusargs = f"+TEST={name} +SEED={seed} +RATE_LOG={rates}"
+    options = ""
+    if test.random_init:
+        options = expand(os.environ.get("NAT_SIM_RANDOM_INIT", ""), {"seed": str(seed)})
+        if not options:
+            return False, "random-init asked for, but NAT_SIM_RANDOM_INIT is not set", log, 0.0
     fields = {
-        "filelist": str(DV / "tb.f"),
-        "top": TOP,
+        "filelist": str(ROOT / test.filelist),
+        "top": test.top,
         "seed": str(seed),
         "plusargs": plusargs,
-        "build": str(build),
+        "build": str(build / test.top),
+        "options": options,
     }
     c_template = os.environ.get("NAT_SIM_C_ARGS", "")
     c_args = expand(c_template, {"cfile": str(DV / "fw" / "nat_fw.c"), "swdir": str(ROOT / "sw")})
@@ -89,6 +121,8 @@ def run_one(name, seed, build, timeout):
         return False, f"exit code {code}{detail}", log, elapsed
     if not passed:
         return False, "no TEST PASSED line", log, elapsed
+    if test.unit:
+        return True, "", log, elapsed
 
     # Rate conformance of every stream the test offered, one log per reset
     checker = DV / "checkers" / "nat_rate_check.py"
@@ -120,6 +154,7 @@ def main():
     parser.add_argument("--list", nargs="*", help="test lists (default: dv/tests/test_list*.txt)")
     parser.add_argument("--known", nargs="*", help="known issues (default: dv/tests/known_issues*.txt)")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per run")
+    parser.add_argument("--jobs", type=int, default=1, help="runs at once")
     args = parser.parse_args()
 
     if "NAT_SIM_CMD" not in os.environ:
@@ -134,23 +169,29 @@ def main():
     for path in known_files:
         known.update(read_known(Path(path)))
     if args.test:
-        listed = dict(tests)
+        listed = {test.name: test for test in tests}
         if args.test not in listed and args.seed is None:
             print(f"test {args.test} is not in the test list")
             print("0 passed, 1 failed")
             return 1
-        seeds = [args.seed] if args.seed is not None else listed[args.test]
-        tests = [(args.test, seeds)]
+        test = listed.get(args.test, Test(args.test, []))
+        if args.seed is not None:
+            test.seeds = [args.seed]
+        tests = [test]
     elif args.seed is not None:
-        tests = [(name, [args.seed]) for name, _ in tests]
+        for test in tests:
+            test.seeds = [args.seed]
 
     build = Path(args.build).resolve()
+    runs = [(test, seed) for test in tests for seed in test.seeds]
     passed = 0
     failed = 0
     known_failed = 0
-    for name, seeds in tests:
-        for seed in seeds:
-            ok, reason, log, elapsed = run_one(name, seed, build, args.timeout)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, test, seed, build, args.timeout) for test, seed in runs]
+        for (test, seed), future in zip(runs, futures):
+            name = test.name
+            ok, reason, log, elapsed = future.result()
             if ok:
                 passed += 1
                 note = f"  (listed as known issue: {known[name]})" if name in known else ""

@@ -1,7 +1,12 @@
 # Team tool commands, included by the Makefile
 
 # Simulator command template for dv/run_tests.py
-export NAT_SIM_CMD := poppy sim --cache {build}/cache -F {filelist} --top {top} --seed {seed} {plusargs}
+export NAT_SIM_CMD := poppy sim --cache {build}/cache {options} -F {filelist} --top {top} --seed {seed} {plusargs}
+
+# Random initial state of every flop and RAM word of the design, for tests
+# marked random-init in the test lists
+export NAT_SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module nat_ats \
+	--two-state-module nat_sched --two-state-module nat_group --two-state-module nat_desc
 
 # Synthesis lint of the whole design: no latch outside the clock gate, no loop,
 # no undriven or multiply driven net. The clock-gate wrapper is a black box

@@ -136,10 +136,10 @@ module nat_regs_qmap #(
         owner_class[queue]   <= 1'b0;
       end
     end else if (write_accept) begin
+      // A released queue keeps its class, so frames left in it stay in their class
       if (old_valid) begin
         owner_valid[old_queue]   <= 1'b0;
         owner_ingress[old_queue] <= '0;
-        owner_class[old_queue]   <= 1'b0;
       end
       if (write_entry_valid) begin
         owner_valid[new_queue]   <= 1'b1;
@@ -157,7 +157,7 @@ module nat_regs_qmap #(
   assign lookup_queue = qmap_queue[lookup_key];
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue_class
-    assign queue_class[queue] = owner_valid[queue] & owner_class[queue];
+    assign queue_class[queue] = owner_class[queue];
   end
 
 endmodule

@@ -615,12 +615,14 @@ removes the entry and releases its queue, whatever the queue field holds, and is
 always accepted. A refused write changes neither table.
 
 Each queue has an owner record (``REG_QUEUE_OWNER_BASE``) with the key that owns
-it. The class of a queue is the class of its owner, or 0 while it has none. The
-hardware does not check the occupancy of a queue whose owner changes. Software
-waits for the occupancy to reach zero before remapping. Frames left in a queue
-that changes class are offered under the class the queue has when they are
-offered, and the priority rule below is not checked for that port until the queue
-is empty.
+it. The class of a queue is the class of its last owner (0 after reset), so a
+queue whose key is remapped or removed keeps its class, and frames left in it are
+offered in their own class. The hardware does not check the occupancy of a queue
+whose owner changes. Software waits for the occupancy to reach zero before
+remapping. If a key of the other class takes a queue that still holds frames, the
+head already installed keeps the class it was installed with, the frames behind
+it take the new class, and the priority rule below is not checked for that port
+until the queue is empty.
 
 Descriptor pool and credits
 ---------------------------

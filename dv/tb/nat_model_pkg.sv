@@ -90,6 +90,7 @@ package nat_model_pkg;
     int unsigned owner_key[];
     frame_queue_t queues[];
     bit class_changed[];
+    bit queue_class_held[];
     longint last_transfer_of_queue[];
     int unsigned generation_count[];
     int unsigned charge_count[];
@@ -169,6 +170,26 @@ package nat_model_pkg;
     // Rate checker log
     int log_file;
 
+    // Streams that a test checks on its own, each with its own group and egress port. Their
+    // frames are only counted here: each must be offered on its port or released exactly once.
+    bit external_stream[int unsigned];
+    bit external_group[int unsigned];
+    bit external_port[int unsigned];
+    int unsigned external_buffer[bit [BUFFER_W-1:0]];
+    int unsigned external_outstanding;
+    bit external_seen;
+
+    // A qmap write that meets frames of its key still in flight may send them to either queue.
+    // With open_remap set the test reads both occupancies once the block is quiet and calls
+    // resolve_remap, which moves the frames that used the new entry to the new queue.
+    bit open_remap;
+    bit remap_pending;
+    int unsigned remap_old_queue;
+    int unsigned remap_new_queue;
+    bit remap_install_seen;
+    longint remap_install_cycle;
+    longint early_install[int unsigned];
+
     function new(int unsigned port_count, int unsigned queue_count_per_port,
                  int unsigned stream_count, int unsigned group_count,
                  int unsigned descriptor_count);
@@ -210,6 +231,7 @@ package nat_model_pkg;
       owner_key = new[num_queues];
       queues = new[num_queues];
       class_changed = new[num_queues];
+      queue_class_held = new[num_queues];
       last_transfer_of_queue = new[num_queues];
       foreach (last_transfer_of_queue[q]) last_transfer_of_queue[q] = LongAgo;
       ready_now = new[2 * num_ports];
@@ -271,9 +293,9 @@ package nat_model_pkg;
       return (egress_port << (port_width + 1)) | (ingress_port << 1) | int'(cls);
     endfunction
 
+    // A queue keeps the class of its last owner until another key takes it
     function bit queue_class(int unsigned queue_index);
-      if (!owner_valid[queue_index]) return 0;
-      return owner_key[queue_index][0];
+      return queue_class_held[queue_index];
     endfunction
 
     function longint recovery_duration(longint unsigned ns_per_bit, bit [LENGTH_W-1:0] length);
@@ -366,6 +388,8 @@ package nat_model_pkg;
         if (!sample_valid[i]) continue;
         port = i / 2;
         cls  = bit'(i % 2);
+        if (external_port.exists(port)) continue;
+        if (remap_pending && port == remap_new_queue / queues_per_port) continue;
         if (last_transfer_of_offer[i] == cycle - 1) begin
           fail($sformatf("offer %0d valid in cycle %0d, right after a transfer", i, cycle));
         end
@@ -456,6 +480,29 @@ package nat_model_pkg;
       sample_length[offer_index] = length;
       sample_stream[offer_index] = stream;
       sample_eligibility[offer_index] = eligibility_time;
+
+      // Nothing is shown before the previous cycle's local time reached it, in extended time
+      if (valid) begin
+        longint previous;
+        int unsigned port;
+        previous = time_history.exists(current_cycle - 1) ? time_history[current_cycle-1] :
+            time_now;
+        port = offer_index / 2;
+        for (int q = port * queues_per_port; q < (port + 1) * queues_per_port; q++) begin
+          if (queues[q].size() > 0 && queues[q][0].buffer == buffer &&
+              queues[q][0].stream == stream && queues[q][0].eligibility[47:0] == eligibility_time &&
+              queues[q][0].eligibility > previous) begin
+            fail($sformatf(
+                 "%s shown on offer %0d in cycle %0d, before local time 0x%0h reached it",
+                 frame_name(queues[q][0]),
+                 offer_index,
+                 current_cycle,
+                 previous[47:0]
+                 ));
+          end
+        end
+      end
+
       if (valid && offer_index % 2 == 1) begin
         valid_class1_now[offer_index/2] = 1;
         if (transfer_class_now[offer_index-1] && !priority_suspended(offer_index / 2)) begin
@@ -473,6 +520,20 @@ package nat_model_pkg;
       advance(longint'(cycle));
       if (queue_index >= num_queues) begin
         fail($sformatf("head install on queue %0d out of range", queue_index));
+        return;
+      end
+      if (external_port.exists(queue_index / queues_per_port)) return;
+      if (remap_pending && queue_index == remap_new_queue && queues[queue_index].size() == 0 &&
+          !remap_install_seen) begin
+        remap_install_seen  = 1;
+        remap_install_cycle = longint'(cycle);
+        return;
+      end
+
+      // The new queue can be installed in the cycle the write completes, before the bench
+      // reports the write
+      if (open_remap && !remap_pending && queues[queue_index].size() == 0) begin
+        early_install[queue_index] = longint'(cycle);
         return;
       end
       if (queues[queue_index].size() == 0) begin
@@ -567,6 +628,15 @@ package nat_model_pkg;
       previous_stream  = stream;
       previous_buffer  = buffer;
       previous_arrival = arrival;
+
+      // Frames of a stream the test checks itself
+      if (external_stream.exists(stream)) begin
+        if (external_buffer.exists(buffer)) external_buffer[buffer]++;
+        else external_buffer[buffer] = 1;
+        external_outstanding++;
+        external_seen = 1;
+        return;
+      end
 
       // Check 1: stream
       if (stream >= num_streams) begin
@@ -686,6 +756,18 @@ package nat_model_pkg;
       advance(longint'(cycle));
       if (port >= num_ports) begin
         fail($sformatf("offer on port %0d out of range", port));
+        return;
+      end
+      if (external_port.exists(port)) begin
+        if (!external_buffer.exists(buffer)) begin
+          fail($sformatf(
+               "port %0d transferred buffer 0x%0h, not a frame of its streams", port, buffer));
+          return;
+        end
+        external_buffer[buffer]--;
+        if (external_buffer[buffer] == 0) external_buffer.delete(buffer);
+        external_outstanding--;
+        transfer_cycles.push_back(current_cycle);
         return;
       end
 
@@ -850,6 +932,12 @@ package nat_model_pkg;
     function void release_seen(bit [15:0] buffer, longint unsigned cycle);
       advance(longint'(cycle));
       release_progress_cycle = current_cycle;
+      if (!expected_release.exists(buffer) && external_buffer.exists(buffer)) begin
+        external_buffer[buffer]--;
+        if (external_buffer[buffer] == 0) external_buffer.delete(buffer);
+        external_outstanding--;
+        return;
+      end
       if (!expected_release.exists(buffer)) begin
         fail($sformatf("release of buffer 0x%0h that the model did not discard", buffer));
         return;
@@ -865,6 +953,14 @@ package nat_model_pkg;
         close_cycle(current_cycle);
         current_cycle++;
       end
+      if (external_outstanding != 0) begin
+        fail($sformatf(
+             "%0d frames of test-checked streams neither offered nor released", external_outstanding
+             ));
+      end
+      if (remap_pending) fail("qmap write with frames in flight never resolved");
+      foreach (early_install[q])
+      fail($sformatf("head install on queue %0d, which the model holds empty", q));
       foreach (expected_release[buffer]) begin
         fail($sformatf(
              "buffer 0x%0h discarded but not released (%0d missing)",
@@ -992,11 +1088,11 @@ package nat_model_pkg;
       expect_slverr = 0;
       expect_rdata = '0;
       known = 1;
-      address = {addr[11:2], 2'b00};
+      address = addr;
       index = 32'(address[8:2]);
 
-      // Access rules
-      if (!address_mapped(address, read_only)) begin
+      // Access rules, an unaligned address being unmapped
+      if (address[1:0] != 2'b00 || !address_mapped(address, read_only)) begin
         refuse(ERROR_ADDRESS, expect_slverr);
         return;
       end
@@ -1025,7 +1121,7 @@ package nat_model_pkg;
         REG_SWEEP_INTERVAL: rdata = sweep_interval;
         REG_POOL_FREE: begin
           rdata = 32'(num_descriptors - queued_total);
-          known = traffic_settled() &&
+          known = traffic_settled() && external_outstanding == 0 &&
               (transfer_cycles.size() == 0 ||
                current_cycle - transfer_cycles[$] > credit_return_cycles);
         end
@@ -1054,19 +1150,19 @@ package nat_model_pkg;
         end
         REG_COUNT_UNCONFIGURED: begin
           rdata = unconfigured_count;
-          known = traffic_settled();
+          known = traffic_settled() && !external_seen;
         end
         REG_COUNT_UNMAPPED: begin
           rdata = unmapped_count;
-          known = traffic_settled();
+          known = traffic_settled() && !external_seen;
         end
         REG_COUNT_ARRIVAL: begin
           rdata = arrival_count;
-          known = traffic_settled();
+          known = traffic_settled() && !external_seen;
         end
         REG_COUNT_POOL: begin
           rdata = pool_count;
-          known = traffic_settled();
+          known = traffic_settled() && !external_seen;
         end
         default: begin
           case (address[11:9])
@@ -1078,7 +1174,9 @@ package nat_model_pkg;
             end
             3'd4: begin
               rdata = queues[index].size();
-              known = traffic_settled() &&
+              known = !external_port.exists(index / queues_per_port) &&
+                  !(remap_pending && (index == remap_old_queue || index == remap_new_queue)) &&
+                  traffic_settled() &&
                   current_cycle - last_transfer_of_queue[index] > occupancy_cycles;
             end
             3'd5: begin
@@ -1136,6 +1234,7 @@ package nat_model_pkg;
 
     // Frames still in flight could fall on either side of a table change
     function void check_order_stream(int unsigned stream);
+      if (external_stream.exists(stream)) return;
       if (current_cycle - streams[stream].last_ingress_cycle <= settle_cycles) begin
         fail($sformatf(
              "command on stream %0d in cycle %0d, %0d cycles after its last frame: order unknown",
@@ -1147,6 +1246,7 @@ package nat_model_pkg;
     endfunction
 
     function void check_order_group(int unsigned group);
+      if (external_group.exists(group)) return;
       if (current_cycle - group_last_ingress[group] <= settle_cycles) begin
         fail($sformatf(
              "group %0d written in cycle %0d, %0d cycles after its last frame: order unknown",
@@ -1209,8 +1309,9 @@ package nat_model_pkg;
           row.group = group;
           row.enable = staging_config[CONFIG_ENABLE_BIT];
           generation_count[stream]++;
-          row.generation  = generation_count[stream];
-          result_e2f_low  = e2f[31:0];
+          row.generation = generation_count[stream];
+          staging_config[CONFIG_CONFIGURED_BIT] = 1'b1;
+          result_e2f_low = e2f[31:0];
           result_e2f_high = 32'(e2f[45:32]);
           if (log_file != 0) begin
             $fdisplay(log_file, "config %0d %0d %0d %0d %s", stream, row.generation, ns_per_bit,
@@ -1243,7 +1344,7 @@ package nat_model_pkg;
             result_bucket_high = 32'(row.bucket[47:32]);
             result_pass = row.pass_count;
             result_discard = row.discard_count;
-            result_counters_known = stream_settled(stream);
+            result_counters_known = stream_settled(stream) && !external_stream.exists(stream);
             // The sweeper may have clamped a full bucket, and the first WRITE
             // takes its time from a cycle the bench does not see
             result_bucket_known = result_counters_known && row.bucket_exact &&
@@ -1252,6 +1353,8 @@ package nat_model_pkg;
           end
         end
         default: begin
+          // The configured bit follows every command that reaches the table, refused or not
+          staging_config[CONFIG_CONFIGURED_BIT] = row.configured;
           if (!row.configured) begin
             refuse(ERROR_NOT_CONFIGURED, expect_slverr);
             return;
@@ -1284,7 +1387,16 @@ package nat_model_pkg;
           return;
         end
       end
-      if (current_cycle - key_last_ingress[key] <= settle_cycles) begin
+      if (open_remap && current_cycle - key_last_ingress[key] <= settle_cycles &&
+          wdata[QMAP_VALID_BIT] && qmap_valid[key] && qmap_queue[key] != queue_index &&
+          queues[queue_index].size() == 0 && !remap_pending) begin
+        remap_pending = 1;
+        remap_old_queue = qmap_queue[key];
+        remap_new_queue = queue_index;
+        remap_install_seen = early_install.exists(queue_index);
+        if (remap_install_seen) remap_install_cycle = early_install[queue_index];
+        early_install.delete(queue_index);
+      end else if (current_cycle - key_last_ingress[key] <= settle_cycles) begin
         fail($sformatf(
              "qmap key %0d written in cycle %0d, %0d cycles after its last frame: order unknown",
              key,
@@ -1306,12 +1418,66 @@ package nat_model_pkg;
       end
     endfunction
 
+    // The new queue holds new_occupancy frames: those at the tail of the old queue that are not
+    // yet at its head move over, in order, with any frames that reached the new queue after the
+    // write. The returned count is the number moved.
+    function int resolve_remap(int unsigned new_occupancy);
+      int moved;
+      nat_model_frame frame;
+      nat_model_frame moving[$];
+      if (!remap_pending) begin
+        fail("resolve_remap without an open qmap write");
+        return -1;
+      end
+      remap_pending = 0;
+      if (early_install.size() != 0) fail("head install on a queue the model holds empty");
+      early_install.delete();
+      moved = int'(new_occupancy) - queues[remap_new_queue].size();
+      if (moved < 0 || moved > queues[remap_old_queue].size()) begin
+        fail($sformatf(
+             "queue %0d holds %0d frames, which no split of queue %0d gives",
+             remap_new_queue,
+             new_occupancy,
+             remap_old_queue
+             ));
+        return -1;
+      end
+      for (int k = 0; k < moved; k++) begin
+        frame = queues[remap_old_queue].pop_back();
+        if (frame.installed) begin
+          fail($sformatf(
+               "%s moved to queue %0d after its install", frame_name(frame), remap_new_queue));
+        end
+        frame.queue_index = remap_new_queue;
+        moving.push_front(frame);
+      end
+      if (moved > 0 && queues[remap_new_queue].size() > 0 && queues[remap_new_queue][0].installed)
+      begin
+        remap_install_seen = 1;
+        remap_install_cycle = queues[remap_new_queue][0].install_cycle;
+        queues[remap_new_queue][0].installed = 0;
+      end
+      foreach (queues[remap_new_queue][i]) moving.push_back(queues[remap_new_queue][i]);
+      queues[remap_new_queue] = moving;
+      if (remap_install_seen) begin
+        if (queues[remap_new_queue].size() == 0) begin
+          fail($sformatf("head install on queue %0d, which no frame reached", remap_new_queue));
+        end else begin
+          queues[remap_new_queue][0].installed = 1;
+          queues[remap_new_queue][0].install_cycle = remap_install_cycle;
+          active_heads[remap_new_queue] = 1;
+        end
+      end
+      return moved;
+    endfunction
+
     // Frames left in a queue whose class changes suspend the priority rule
     function void set_owner(int unsigned queue_index, bit valid, int unsigned key);
       bit old_class;
       old_class = queue_class(queue_index);
       owner_valid[queue_index] = valid;
       owner_key[queue_index] = key;
+      if (valid) queue_class_held[queue_index] = key[0];
       if (queue_class(queue_index) != old_class && queues[queue_index].size() > 0) begin
         class_changed[queue_index] = 1;
       end

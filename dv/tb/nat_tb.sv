@@ -315,19 +315,6 @@ module nat_tb;
                            offer_length[o*LENGTH_W+:LENGTH_W], offer_stream[o*STREAM_W+:STREAM_W],
                            offer_eligibility_time[o*TIME_W+:TIME_W], cycle);
 
-        // Independent check that nothing is shown before the previous cycle's local time
-        if (offer_valid[o]) begin
-          timestamp_t ahead;
-          ahead = offer_eligibility_time[o*TIME_W+:TIME_W] - previous_now[TIME_W-1:0];
-          if (ahead != 0 && ahead <= PENDING_WINDOW) begin
-            tb_error($sformatf(
-                     "offer %0d eligible at %h, shown with local time %h",
-                     o,
-                     offer_eligibility_time[o*TIME_W+:TIME_W],
-                     previous_now[TIME_W-1:0]
-                     ));
-          end
-        end
       end
 
       // Head-install tap
@@ -449,6 +436,10 @@ module nat_tb;
         measure_cycles++;
         if (!in_ready) measure_ready_low++;
       end
+    end
+    // The interface specification limits the step of local time
+    if (rst_n && previous_rst_n && now_ext - previous_now >= 64'd1 << 40) begin
+      tb_error($sformatf("local time stepped by %0d LSB in one cycle", now_ext - previous_now));
     end
     previous_now   = now_ext;
     previous_rst_n = rst_n;

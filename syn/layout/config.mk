@@ -1,0 +1,30 @@
+# Layout of nat_ats for ASAP7 at the reduced size of the layout build
+export PLATFORM = asap7
+export DESIGN_NAME = nat_ats
+export DESIGN_NICKNAME = nat_ats
+
+export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../nat_ats.sdc)
+
+# RAM macros the wrappers can place
+export ADDITIONAL_LEFS = $(foreach macro,fakeram7_128x64 fakeram7_256x256 fakeram7_2048x39 \
+	fakeregfile_128x64,$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,fakeram7_128x64 fakeram7_256x256 fakeram7_2048x39 \
+	fakeregfile_128x64,$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners; the macros have one Liberty view for both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+
+export TNS_END_PERCENT = 100
+
+# Hold is repaired with margin, because detailed routing took up to 4 ps of
+# hold slack that the repair after global routing had left at zero
+export HOLD_SLACK_MARGIN = 10

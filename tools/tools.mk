@@ -20,3 +20,58 @@ ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox nat_
 SYNTH_DIR = $(BUILD)/synth
 SYNTH_CMD = gatesyn tools/synth.tcl $(TOP) $(RTL_LIST) $(SDC) $(SYNTH_DIR) 2> $(SYNTH_DIR)/synth.log \
 	|| { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
+
+# Layout at the reduced size: synthesis for the layout with its stages for the
+# equivalence check, then the stock flow with laypnr in place of openroad. The
+# flow takes the netlist as given, so make gets -o for the synthesis results.
+# It starts with empty MAKEFLAGS, so that variables given to this make do not
+# reach the flow.
+PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_LIBS = $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+	$(addprefix $(PNR_LIB_DIR)/,$(addsuffix .lib,fakeram7_128x64 fakeram7_256x256 fakeram7_2048x39 \
+	fakeregfile_128x64))
+# The platform's barred cells, but for ICGx1, which the clock-gate wrapper
+# places. Patterns on the command line take no brackets.
+PNR_DONT_USE = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICGx2*' 'ICGx3*' 'ICGx4*' 'ICGx5*' 'ICGx6*' 'ICGx8*'
+PNR_SYNTH_CMD = gatesyn --top $(TOP) $(addprefix --lib ,$(PNR_LIBS)) --threads 8 \
+	$(addprefix --dont-use ,$(PNR_DONT_USE)) \
+	--sdc $(SDC) --same-polarity --reset rst_n --ignore-assertions \
+	-D NAT_ASAP7_MACROS -D NAT_ASAP7_CELLS $(addprefix -G ,$(PNR_SIZE)) \
+	$(addprefix --keep ,$(PNR_UNITS)) --stages $(PNR_DIR)/proof/stages \
+	--stat $(PNR_DIR)/synth/cells.rpt -o $(PNR_DIR)/synth/$(TOP).v -F $(RTL_LIST) \
+	2> $(PNR_DIR)/synth/synth.log || { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; }
+PNR_FLOW_RESULTS = $(abspath $(PNR_DIR))/flow/results/asap7/$(TOP)/base
+PNR_FLOW_CMD = MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	WORK_HOME=$(abspath $(PNR_DIR))/flow OPENROAD_EXE=$(shell command -v laypnr) \
+	SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR))/synth/$(TOP).v NUM_CORES=8 \
+	-o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
+
+# Equivalence of the routed netlist with the RTL. eqcheck wants the inputs one
+# folder below its working folder and no symbolic link on the way.
+PNR_REF_CMD = gatesyn ref --top $(TOP) $(addprefix --lib ,$(PNR_LIBS)) --ignore-assertions \
+	-D NAT_ASAP7_MACROS -D NAT_ASAP7_CELLS $(addprefix -G ,$(PNR_SIZE)) \
+	--findings $(PNR_DIR)/proof/ref.found -o $(PNR_DIR)/proof/ref.v -F $(RTL_LIST)
+PNR_EQUIV_JOB = printf '%s\n' "input_paths:" "  - ['proof/ref.v', 'proof/ref.v.boxes']" \
+	"  - ['proof/routed.v', 'proof/ref.v.boxes']" "verilog_design1_top: '$(TOP)'" \
+	"verilog_design2_top: '$(TOP)'" "liberty_files:" $(foreach lib,$(PNR_LIBS),"  - '$(lib)'") \
+	"mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" "hints: ['proof/stages']" \
+	"threads: 8" "budget_wall_s: 3600" > $(PNR_DIR)/proof/job.yaml
+PNR_EQUIV_CMD = $(PNR_EQUIV_JOB) && cd $$(realpath $(PNR_DIR)) && eqcheck --config proof/job.yaml \
+	> proof/eqcheck.log 2>&1 || { tail -n 20 proof/eqcheck.log; exit 1; }
+
+# Sign-off figures of the routed block, in the flow's own environment
+PNR_REPORT_CMD = $(PNR_FLOW_CMD) run RUN_SCRIPT=$(abspath $(PNR_REPORT)) RUN_LOG_NAME_STEM=7_report
+
+# Reset of a netlist from X with the kit's cell models and the macro models
+PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v $(wildcard rtl/lib/asap7/*.sv)
+PNR_NETLIST_SIM = poppy sim -nospecify rtl/nat_pkg.sv $(1) $(addprefix -v ,$(PNR_CELL_MODELS)) \
+	$(PNR_NETLIST_TB) --top nat_netlist_tb $(addprefix -G ,$(PNR_NETLIST_SIZE)) > $(2) 2>&1 \
+	&& grep -q '^TEST PASSED' $(2) || { tail -n 20 $(2); exit 1; }
+
+# Figures of the layout run, repeated at the end of its output
+PNR_SUMMARY = grep -h -e '^layout ' -e '^Design area' \
+	$(abspath $(PNR_DIR))/flow/logs/asap7/$(TOP)/base/7_report.log \
+	&& grep -h -o 'Verdict: [A-Z]* (exit [0-9])' $(PNR_DIR)/proof/eqcheck.log

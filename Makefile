@@ -1,6 +1,7 @@
 # Nantahala-ATS build targets
 TEST ?=
 SEED ?=
+TEST_JOBS ?= 4
 BUILD ?= build
 TOP := nat_ats
 RTL_LIST := rtl/nat_ats.f
@@ -31,7 +32,7 @@ lint:
 	done
 
 test:
-	python3 dv/run_tests.py --build $(BUILD)/test $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
+	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(TEST_JOBS) $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
 
 elab:
 	$(ELAB_CHECK)
@@ -41,12 +42,54 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD)
 
+# Place and route at a reduced size, the routed netlist proved equal to the RTL
+PNR_DIR := $(BUILD)/pnr
+PNR_CONFIG := syn/layout/config.mk
+PNR_SIZE := NUM_PORTS=1 QUEUES_PER_PORT=2 NUM_STREAMS=32 NUM_GROUPS=8 NUM_DESCRIPTORS=128
+PNR_UNITS := nat_regs nat_sched nat_group nat_desc nat_watch nat_egress nat_power
+PNR_REPORT := syn/layout/report.tcl
+PNR_NETLIST_TB := dv/netlist/nat_netlist_tb.sv
+PNR_NETLIST_SIZE := PORTS=$(patsubst NUM_PORTS=%,%,$(filter NUM_PORTS=%,$(PNR_SIZE))) \
+	STREAMS=$(patsubst NUM_STREAMS=%,%,$(filter NUM_STREAMS=%,$(PNR_SIZE)))
+
+.PHONY: pnr
+pnr:
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/proof $(PNR_FLOW_RESULTS)
+	$(PNR_SYNTH_CMD)
+	$(call PNR_NETLIST_SIM,$(PNR_DIR)/synth/$(TOP).v,$(PNR_DIR)/synth/reset_sim.log)
+	cp $(PNR_DIR)/synth/$(TOP).v $(PNR_FLOW_RESULTS)/1_2_yosys.v
+	cp $(SDC) $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
+	NAT_TIME_RESET=1 $(PNR_FLOW_CMD) finish
+	$(PNR_REPORT_CMD)
+	cp $(PNR_FLOW_RESULTS)/6_final.v $(PNR_DIR)/proof/routed.v
+	$(call PNR_NETLIST_SIM,$(PNR_DIR)/proof/routed.v,$(PNR_DIR)/proof/reset_sim.log)
+	$(PNR_REF_CMD)
+	$(PNR_EQUIV_CMD)
+	@$(PNR_SUMMARY)
+
 # One-line RTL faults, each run on its own copy against the test that should fail
 MUTANT_BUILD := $(BUILD)/mutants
 
 .PHONY: mutants
 mutants:
 	dv/mutants/run.sh $(MUTANT_BUILD)
+
+# Line, branch and cover-point coverage of every listed test, built once in Verilator
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_JOBS ?= 8
+
+.PHONY: coverage
+coverage:
+	python3 dv/coverage/run_coverage.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS)
+
+# SymbiYosys proofs at the formal sizes, one line per proof, two at a time
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_JOBS ?= 2
+
+.PHONY: formal
+formal:
+	python3 dv/formal/run_formal.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS)
 
 clean:
 	rm -rf $(BUILD)

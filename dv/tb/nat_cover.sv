@@ -120,8 +120,6 @@ module nat_cover
   logic first_cycle;
   logic offer_withdrawn;
   logic class_preempted;
-  logic class1_over_class0;
-  logic both_classes_valid;
   logic ready_burst;
   logic stalled_transfer;
 
@@ -131,10 +129,8 @@ module nat_cover
   assign first_cycle = rst_n && !previous_rst_n;
 
   always_comb begin
-    offer_withdrawn = 1'b0;
-    class_preempted = 1'b0;
-    class1_over_class0 = 1'b0;
-    both_classes_valid = 1'b0;
+    offer_withdrawn  = 1'b0;
+    class_preempted  = 1'b0;
     stalled_transfer = 1'b0;
     for (int o = 0; o < NUM_OFFERS; o++) begin
       if (previous_valid[o] && !previous_ready[o] && !offer_valid[o]) offer_withdrawn = 1'b1;
@@ -145,8 +141,6 @@ module nat_cover
         stalled_transfer = 1'b1;
     end
     for (int p = 0; p < NUM_PORTS_SEEN; p++) begin
-      if (offer_valid[2*p] && offer_valid[2*p+1]) both_classes_valid = 1'b1;
-      if (offer_transfer[2*p+1] && offer_valid[2*p]) class1_over_class0 = 1'b1;
       if (previous_valid[2*p] && !previous_ready[2*p] && !offer_valid[2*p] &&
           offer_valid[2*p+1] && !previous_valid[2*p+1])
         class_preempted = 1'b1;
@@ -187,11 +181,33 @@ module nat_cover
     cover property (@(posedge clk) offer_transfer[o]);
   end
 
+  // Class 1 taken while the model holds a due class 0 head on the same port
+  logic [NUM_PORTS_SEEN-1:0] class1_taken = '0;
+  logic class1_over_class0 = 1'b0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS_SEEN; p++) class1_taken[p] <= offer_transfer[2*p+1];
+  end
+
+  always @(negedge clk) begin
+    class1_over_class0 <= 1'b0;
+    if (nat_tb.model != null && class1_taken != '0) begin
+      for (int p = 0; p < NUM_PORTS_SEEN; p++) begin
+        if (class1_taken[p]) begin
+          for (int q = p * QUEUES_PER_PORT; q < (p + 1) * QUEUES_PER_PORT; q++) begin
+            if (nat_tb.model.queues[q].size() != 0 && !nat_tb.model.queue_class(
+                    q
+                ) && nat_tb.model.queues[q][0].due)
+              class1_over_class0 <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Heads and priority
   cover_install_both_lanes :
   cover property (@(posedge clk) rst_n && install_valid == '1);
-  cover_both_classes_valid :
-  cover property (@(posedge clk) rst_n && both_classes_valid);
   cover_class1_over_class0 :
   cover property (@(posedge clk) class1_over_class0);
   cover_class_preempted :
@@ -572,8 +588,6 @@ module nat_cover
       bins not_configured = {ERROR_NOT_CONFIGURED};
       bins address = {ERROR_ADDRESS};
       bins strobe = {ERROR_STROBE};
-      bins group_range = {ERROR_GROUP_RANGE};
-      bins queue_range = {ERROR_QUEUE_RANGE};
     }
   endgroup
 

@@ -1,0 +1,241 @@
+=========
+Test plan
+=========
+
+The block is verified at the top level by directed and random tests that drive
+the relay, port, release and APB models of the testbench and compare every
+result with the reference model. Each row below is a feature of the interface
+specification or a case of the design review, the tests that exercise it, and
+the cover point that shows it was reached. Tests are run with
+``make test TEST=<name>``. The formal proofs and the unit testbenches of the
+scheduler and the descriptor manager are not listed here.
+
+Coverage is measured with ``make coverage``. It builds the testbench once in
+Verilator, runs every test and seed of the test lists against that build,
+merges the results and reports the line and branch coverage of the RTL, file by
+file, together with every cover point. The target is 90% of lines and of
+branches. The cover points are in the testbench module ``nat_cover``, which is
+bound into ``nat_tb``. Points that read the reference model classify each
+descriptor from the model counter it moved, so they show what the model decided,
+never what the design did.
+
+Coverage measure
+================
+
+A line counts as covered when every block on it has run at least once. A branch
+is each arm of an ``if``, ``case`` or conditional operator. The checker modules
+are left out of the figures, and every exclusion is listed with its reason in
+``dv/coverage/exclusions.txt``. A run that fails leaves no coverage behind, and
+the target fails when a run fails that is not a known issue, when a cover point
+is never hit, or when either figure is under 90%.
+
+Handshakes and reset
+====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Feature or risk
+     - Tests
+     - Cover point
+   * - Ingress back-pressure, ``in_ready`` low with a descriptor waiting
+     - ``line_rate``, ``dr7_release_all``, ``random``
+     - ``cover_ingress_stall``
+   * - Every offer (port and class) transfers a frame
+     - ``random``, ``heads_together``, ``precision``
+     - ``offer[i].cover_transfer`` for each ``i``
+   * - Offer held while the port is not ready
+     - ``precision``, ``dr7_release_all``
+     - ``cover_offer_held``
+   * - Offer withdrawn before a transfer (offers are not sticky)
+     - ``class0_behind_class1``, ``shared_queues_hol``
+     - ``cover_offer_withdrawn``
+   * - All readies rise together after back-pressure (DR-7)
+     - ``dr7_release_all``
+     - ``cover_ready_burst``, ``cover_four_transfers``
+   * - Release held by ``release_ready`` low, releases back to back
+     - ``random``, ``apb_with_traffic``
+     - ``cover_release_stall``, ``cover_release_back_to_back``
+   * - Reset in the middle of traffic
+     - ``reset_traffic``, ``reset_mid_traffic``
+     - ``cover_reset_with_ingress``, ``cover_reset_with_offer``,
+       ``cover_reset_with_release``
+   * - Descriptor and APB setup in the first cycle after reset
+     - ``first_cycle_after_reset``
+     - ``cover_ingress_first_cycle``, ``cover_apb_first_cycle``
+
+Frame processing
+================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Feature or risk
+     - Tests
+     - Cover point
+   * - Each check that discards a frame (unconfigured, unmapped, arrival,
+       burst, residence, pool)
+     - ``counters_random``, ``arrival_window``, ``burst_boundary``,
+       ``residence_boundary``, ``random``
+     - ``frame_outcomes.outcome_point``, one bin per check
+   * - Frames kept on arrival and frames held by the bucket, in both classes
+     - ``example``, ``random``
+     - ``frame_outcomes.outcome_point`` and ``class_point``
+   * - Same-stream frames back to back in the pipeline (DR-5)
+     - ``back_to_back``, ``same_stream_group``
+     - ``cover_same_stream_back_to_back``
+   * - Streams of one group back to back (DR-5)
+     - ``back_to_back``, ``same_stream_group``
+     - ``cover_same_group_back_to_back``
+   * - Eligibility exactly at arrival plus maximum residence time, and one LSB
+       later
+     - ``residence_boundary``
+     - ``cover_residence_exact``, ``cover_residence_one_late``
+   * - A frame exactly one committed burst long (SR-5)
+     - ``burst_boundary``, ``burst_long_rate``, ``example``
+     - ``cover_burst_long_kept``
+   * - Both edges of the arrival window, and arrival after local time
+     - ``arrival_window``
+     - ``cover_window_edge_kept``, ``cover_window_edge_refused``,
+       ``cover_future_refused``
+   * - Multicast copies reuse the verdict of the copy that charged the bucket
+       (DR-4)
+     - ``copies``, ``example_multicast``
+     - ``cover_copy``, ``outcome_point.copy_kept`` and ``copy_discarded``
+   * - A copy behind copies that failed checks 1 to 3 or 6 runs the full
+       update (SR-3)
+     - ``copy_chain``
+     - ``cover_copy_unresolved_chain``
+   * - Pool exhaustion and credit return
+     - ``random``, ``dr7_release_all``
+     - ``outcome_point.pool``
+   * - A rate rewritten while that stream's frames are queued (DR-6)
+     - ``rate_rewrite``, ``rate_disable_enable``
+     - ``cover_rewrite_with_frames_queued``
+   * - Rate accuracy over 100,000 frames (DR-11, DR-12)
+     - ``rate_accuracy``, ``burst_long_rate``
+     - measured target ``rate_accuracy``
+   * - Throughput at line rate with 64-byte frames
+     - ``line_rate``
+     - measured target of ``line_rate``
+
+Time
+====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Feature or risk
+     - Tests
+     - Cover point
+   * - Local time wraps while a stream is idle for three seconds
+     - ``wrap``
+     - ``cover_time_wrap``
+   * - Local time standing still across a transfer
+     - ``residence_boundary``, ``arrival_window``
+     - ``cover_time_still``
+   * - A port stalled past 2^47 LSB, so its due head looks like a future time
+       in 48-bit order (DR-8, SR-2)
+     - ``port_stall_3s``, ``stall_4s_requeue``
+     - ``cover_stalled_transfer``
+   * - The sweeper clamps groups of unconfigured streams (SR-1), and a stopped
+       sweeper
+     - ``group_clamp_unconfigured``, ``wrap``
+     - ``cover_sweep_stopped``, and the sweep lines of the scheduler in the
+       line coverage
+   * - Nothing offered before local time reaches the eligibility time, and the
+       6-cycle release bound (DR-2, DR-9)
+     - ``precision``, ``dr2_backlog``, ``heads_together``
+     - measured target ``release_delay_max``
+
+Egress selection and priority
+=============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Feature or risk
+     - Tests
+     - Cover point
+   * - Both head lanes install in one cycle
+     - ``heads_together``, ``heads_cross_together``
+     - ``cover_install_both_lanes``
+   * - Class 1 taken while a class 0 head of the same port is due (DR-3)
+     - ``class_priority``, ``priority_every_cycle``
+     - ``cover_class1_over_class0``
+   * - A class 1 head preempts a class 0 offer (SR-4)
+     - ``class0_behind_class1``, ``priority_every_cycle``
+     - ``cover_class_preempted``
+   * - Enqueue behind a head that is being dequeued (DR-1)
+     - ``dr1_single_queue``
+     - line coverage of the descriptor manager
+   * - Heads of shared queues, oldest eligible first
+     - ``shared_queues_hol``
+     - ``cover_offer_withdrawn``
+
+Registers
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Feature or risk
+     - Tests
+     - Cover point
+   * - Reads of every register kind, and reset values
+     - ``register_reset_values``
+     - ``register_accesses.read_point``, one bin per kind
+   * - Writes to every register kind, read-only and unmapped ones refused
+     - ``refusals``, ``apb_errors``
+     - ``register_accesses.write_point``
+   * - Every error code of a refused access
+     - ``refusals``, ``apb_errors``
+     - ``refusals.code_point``, one bin per code other than the three
+       range codes (see below)
+   * - Partial write strobes refused
+     - ``refusals``
+     - ``cover_strobe_refused``
+   * - Stream commands READ, WRITE, ENABLE and DISABLE, accepted and refused
+     - ``refusals``, ``rate_disable_enable``
+     - ``stream_commands.op_point``, ``op_refused_cross``
+   * - A stream command with wait states, and one waiting on a blocked release
+       path
+     - ``apb_with_traffic``
+     - ``cover_command_wait``, ``cover_command_release_blocked``
+   * - A qmap write that waits for frames in flight (DR-13), and a qmap entry
+       removed
+     - ``remap_under_traffic``, ``remap_class_change``
+     - ``cover_qmap_wait``, ``cover_qmap_remove``
+   * - Reads of rows that were never written (DR-14)
+     - ``unconfigured_read_random_ram``
+     - ``register_accesses.read_point.result``
+   * - Clock gates held open by ``gate_enable`` 0 or ``gate_test`` 1
+     - ``apb_with_traffic``, ``power_10pct``
+     - ``cover_gate_open``
+   * - Power figures at 10% load
+     - ``power_10pct``
+     - measured targets of ``power_10pct``
+
+Points left out and results
+===========================
+
+Three error codes have no bin, because the release size cannot produce them.
+The stream field of ``REG_STREAM_COMMAND`` is 10 bits wide, and the group field
+of ``REG_STREAM_CONFIG`` and the queue field of a qmap entry are 7 bits wide, so
+every value names a stream, group or queue (``ERROR_STREAM_RANGE``,
+``ERROR_GROUP_RANGE`` and ``ERROR_QUEUE_RANGE``). The line coverage of the
+register unit shows them reached at the smaller size. Both classes of one port
+are never offered in the same cycle, because a class 0 offer is made only while
+its port has no eligible class 1 head, so that case has no cover point either.
+
+The first coverage run merged 38 of the 59 top-level runs, and the slowest
+tests had not finished. It reached 99.3% of lines (433 of 436) and 99.5% of
+branches (426 of 428). The lines not reached were the case of two heads of
+one port installed in the same cycle in the egress ordering, and the epoch of an
+eligibility time that falls before the latest wrap of local time. The unit
+testbenches run on their own tops and are not part of these figures.

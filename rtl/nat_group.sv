@@ -46,6 +46,8 @@ module nat_group #(
   logic answer_flag;
   timestamp_t answer_time;
   logic answer_clk;
+  logic [GROUP_W-1:0] answer_group_next;
+  logic answer_match;
 
   logic fetch_hit;
   logic answer_hit;
@@ -159,8 +161,16 @@ module nat_group #(
     end
   end
 
+  // The group compare of the bypass is done a cycle early on the next values of
+  // both registers, so the late time mux waits on two flops only.
+  assign answer_group_next = middle_valid ? middle_group : answer_group;
+
+  always_ff @(posedge clk) begin
+    answer_match <= group.write_group_next == answer_group_next;
+  end
+
   // Answer with a bypass from the write-back two cycles ahead
-  assign answer_hit = group.write_valid && group.write_group == answer_group;
+  assign answer_hit = group.write_valid && answer_match;
   assign group.time_value = answer_hit ? group.write_time : answer_time;
   assign group.time_valid = answer_valid & (answer_flag | answer_hit);
   assign group.in_time = !group.time_valid || time_at_or_before(group.time_value, group.deadline);

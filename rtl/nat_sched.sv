@@ -147,6 +147,7 @@ module nat_sched #(
   logic sa_in_window;
   logic sa_update;
   logic [STREAM_W-1:0] sa_stream;
+  logic [STREAM_W-1:0] sa_stream_next;
   logic [GROUP_W-1:0] sa_access_group;
   buffer_t sa_buffer;
   length_t sa_length;
@@ -399,6 +400,7 @@ module nat_sched #(
       .sa_in_window(sa_in_window),
       .sa_update(sa_update),
       .sa_stream(sa_stream),
+      .sa_stream_next(sa_stream_next),
       .sa_access_group(sa_access_group),
       .sa_buffer(sa_buffer),
       .sa_length(sa_length),
@@ -441,6 +443,7 @@ module nat_sched #(
       .sa_in_window(sa_in_window),
       .sa_update(sa_update),
       .sa_stream(sa_stream),
+      .sa_stream_next(sa_stream_next),
       .sa_access_group(sa_access_group),
       .sa_buffer(sa_buffer),
       .sa_length(sa_length),
@@ -493,6 +496,7 @@ module nat_sched #(
       .sw_discard(sw_discard),
       .sw_group_write(sw_group_write),
       .sw_group_index(sw_group_index),
+      .sw_group_index_next(group.write_group_next),
       .sw_group_time(sw_group_time),
       .sw_flag_write(sw_flag_write),
       .sw_response(sw_response),

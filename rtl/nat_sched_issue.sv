@@ -96,6 +96,7 @@ module nat_sched_issue #(
 
   // Stages S1 to W, for the same-stream checks at S0
   localparam int unsigned FLIGHT_STAGES = 8;
+  localparam int unsigned WINDOW_LOW_W = $clog2(ARRIVAL_WINDOW);
 
   logic [NUM_STREAMS-1:0] configured_flags;
   logic [NUM_STREAMS-1:0] enable_flags;
@@ -145,8 +146,11 @@ module nat_sched_issue #(
   logic s2_clk;
   logic s1_row_read;
   timestamp_t window_start;
-  timestamp_t window_distance;
-  logic s1_in_window;
+  logic window_borrow;
+  logic [TIME_W-WINDOW_LOW_W-1:0] window_high;
+  logic s2_window_exempt;
+  logic [TIME_W-WINDOW_LOW_W-1:0] s2_window_high;
+  logic s2_window_edge;
 
   // Same-stream checks against tokens in flight. Commands and sweeps run
   // alone on their stream, so their rows need no forwarding.
@@ -331,13 +335,16 @@ module nat_sched_issue #(
   assign ram_read = s1_valid & s1_row_read;
   assign ram_read_address = s1_stream;
 
+  // The distance now - a is taken here, with now of the RAM read, and only its
+  // compare with the window is left to S2.
   assign window_start = now - ARRIVAL_WINDOW;
-  assign window_distance = now - s1_arrival;
-  assign s1_in_window = window_distance <= ARRIVAL_WINDOW;
+  assign window_borrow = now[WINDOW_LOW_W-1:0] < s1_arrival[WINDOW_LOW_W-1:0];
+  assign window_high = now[TIME_W-1:WINDOW_LOW_W] - s1_arrival[TIME_W-1:WINDOW_LOW_W]
+      - (TIME_W - WINDOW_LOW_W)'(window_borrow);
 
   // Stage S2
   nat_clock_gate #(
-      .FLOPS(STREAM_W + GROUP_W + BUFFER_W + LENGTH_W + TIME_W + QUEUE_W + 8)
+      .FLOPS(STREAM_W + GROUP_W + BUFFER_W + LENGTH_W + 2 * TIME_W - WINDOW_LOW_W + QUEUE_W + 9)
   ) u_s2_gate (
       .clk(clk),
       .enable(s1_valid),
@@ -360,7 +367,9 @@ module nat_sched_issue #(
       s2_copy <= s1_copy;
       s2_active <= s1_active;
       s2_mapped <= s1_mapped;
-      s2_in_window <= s1_in_window | s1_sweep | s1_command;
+      s2_window_exempt <= s1_sweep | s1_command;
+      s2_window_high <= window_high;
+      s2_window_edge <= now[WINDOW_LOW_W-1:0] == s1_arrival[WINDOW_LOW_W-1:0];
       s2_row_read <= s1_row_read;
       s2_stream <= s1_stream;
       s2_sweep_group <= s1_sweep_group;
@@ -370,5 +379,9 @@ module nat_sched_issue #(
       s2_queue <= s1_queue;
     end
   end
+
+  // Distance at most 2^40
+  assign s2_in_window = s2_window_exempt || (s2_window_high == '0)
+      || ((s2_window_high == 1) && s2_window_edge);
 
 endmodule

@@ -32,6 +32,27 @@ module nat_sched_multiply
   /* verilator lint_on UNUSEDSIGNAL */
   logic stage_clk;
 
+  // Sum by a Kogge-Stone carry tree, because synthesis makes a ripple chain of
+  // a plain add
+  function automatic logic [PRODUCT_W-1:0] product_sum(logic [PRODUCT_W-1:0] a,
+                                                       logic [PRODUCT_W-1:0] b, logic carry_in);
+    logic [PRODUCT_W-1:0] propagate_bits;
+    logic [PRODUCT_W-1:0] group_generate;
+    logic [PRODUCT_W-1:0] group_propagate;
+    propagate_bits = a ^ b;
+    group_generate = a & b;
+    group_generate[0] = group_generate[0] | (propagate_bits[0] & carry_in);
+    group_propagate = propagate_bits;
+    for (int unsigned span = 1; span < PRODUCT_W; span = 2 * span) begin
+      for (int index = PRODUCT_W - 1; index >= int'(span); index--) begin
+        group_generate[index] = group_generate[index]
+            | (group_propagate[index] & group_generate[index-span]);
+        group_propagate[index] = group_propagate[index] & group_propagate[index-span];
+      end
+    end
+    return propagate_bits ^ {group_generate[PRODUCT_W-2:0], carry_in};
+  endfunction
+
   // Carry-save reduction
   always_comb begin
     logic [PRODUCT_W-1:0] row;
@@ -63,7 +84,7 @@ module nat_sched_multiply
   end
 
   // Final carry-propagate add
-  assign product  = sum_word + carry_word;
+  assign product  = product_sum(sum_word, carry_word, 1'b0);
   assign recovery = TIME_W'(product[PRODUCT_W-1:SHIFT]);
 
 endmodule

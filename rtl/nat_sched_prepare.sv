@@ -85,6 +85,7 @@ module nat_sched_prepare #(
     output logic                               sa_in_window,
     output logic                               sa_update,
     output logic                [STREAM_W-1:0] sa_stream,
+    output logic                [STREAM_W-1:0] sa_stream_next,
     output logic                [ GROUP_W-1:0] sa_access_group,
     output nat_pkg::buffer_t                   sa_buffer,
     output nat_pkg::length_t                   sa_length,
@@ -109,6 +110,26 @@ module nat_sched_prepare #(
 );
 
   import nat_pkg::*;
+
+  // Sum by a Kogge-Stone carry tree, because synthesis makes a ripple chain of
+  // a plain add
+  function automatic timestamp_t time_sum(timestamp_t a, timestamp_t b, logic carry_in);
+    timestamp_t propagate_bits;
+    timestamp_t group_generate;
+    timestamp_t group_propagate;
+    propagate_bits = a ^ b;
+    group_generate = a & b;
+    group_generate[0] = group_generate[0] | (propagate_bits[0] & carry_in);
+    group_propagate = propagate_bits;
+    for (int unsigned span = 1; span < TIME_W; span = 2 * span) begin
+      for (int index = TIME_W - 1; index >= int'(span); index--) begin
+        group_generate[index] = group_generate[index]
+            | (group_propagate[index] & group_generate[index-span]);
+        group_propagate[index] = group_propagate[index] & group_propagate[index-span];
+      end
+    end
+    return propagate_bits ^ {group_generate[TIME_W-2:0], carry_in};
+  endfunction
 
   localparam int unsigned META_W = STREAM_W + GROUP_W + BUFFER_W + LENGTH_W + TIME_W + QUEUE_W + 8;
   localparam int unsigned ROW_W = 1 + GROUP_W + RATE_W + BURST_W + E2F_W + TIME_W + 2 * COUNTER_W;
@@ -314,8 +335,8 @@ module nat_sched_prepare #(
     end
   end
 
-  assign s4_deadline = s4_meta.arrival + (TIME_W'(s4_mrt) << TIME_FRAC_W);
-  assign s4_arrival_less_e2f = s4_meta.arrival - TIME_W'(s4_row.e2f);
+  assign s4_deadline = time_sum(s4_meta.arrival, TIME_W'(s4_mrt) << TIME_FRAC_W, 1'b0);
+  assign s4_arrival_less_e2f = time_sum(s4_meta.arrival, ~TIME_W'(s4_row.e2f), 1'b1);
   assign s4_hit = snoop_write && snoop_stream == s4_meta.stream;
 
   // Stage S5
@@ -353,9 +374,9 @@ module nat_sched_prepare #(
       s5_double_difference = s5_recovery;
       s5_arrival_difference = s5_meta.arrival;
     end else begin
-      s5_difference = s5_recovery - TIME_W'(s5_row.e2f);
-      s5_double_difference = (s5_recovery << 1) - TIME_W'(s5_row.e2f);
-      s5_arrival_difference = s5_arrival_less_e2f + s5_recovery;
+      s5_difference = time_sum(s5_recovery, ~TIME_W'(s5_row.e2f), 1'b1);
+      s5_double_difference = time_sum(s5_recovery << 1, ~TIME_W'(s5_row.e2f), 1'b1);
+      s5_arrival_difference = time_sum(s5_arrival_less_e2f, s5_recovery, 1'b0);
     end
   end
 
@@ -392,6 +413,7 @@ module nat_sched_prepare #(
   assign sa_in_window = sa_meta.in_window;
   assign sa_update = sa_meta.update;
   assign sa_stream = sa_meta.stream;
+  assign sa_stream_next = s5_valid ? s5_meta.stream : sa_meta.stream;
   assign sa_access_group = sa_meta.access_group;
   assign sa_buffer = sa_meta.buffer;
   assign sa_length = sa_meta.length;

@@ -29,6 +29,7 @@ module nat_sched_update #(
     input logic                               sa_in_window,
     input logic                               sa_update,
     input logic                [STREAM_W-1:0] sa_stream,
+    input logic                [STREAM_W-1:0] sa_stream_next,
     input logic                [ GROUP_W-1:0] sa_access_group,
     input nat_pkg::buffer_t                   sa_buffer,
     input nat_pkg::length_t                   sa_length,
@@ -89,6 +90,7 @@ module nat_sched_update #(
     output nat_pkg::counter_t                  sw_discard,
     output logic                               sw_group_write,
     output logic                [ GROUP_W-1:0] sw_group_index,
+    output logic                [ GROUP_W-1:0] sw_group_index_next,
     output nat_pkg::timestamp_t                sw_group_time,
     output logic                               sw_flag_write,
     output logic                               sw_response,
@@ -96,6 +98,26 @@ module nat_sched_update #(
 );
 
   import nat_pkg::*;
+
+  // Sum by a Kogge-Stone carry tree, because synthesis makes a ripple chain of
+  // a plain add
+  function automatic timestamp_t time_sum(timestamp_t a, timestamp_t b, logic carry_in);
+    timestamp_t propagate_bits;
+    timestamp_t group_generate;
+    timestamp_t group_propagate;
+    propagate_bits = a ^ b;
+    group_generate = a & b;
+    group_generate[0] = group_generate[0] | (propagate_bits[0] & carry_in);
+    group_propagate = propagate_bits;
+    for (int unsigned span = 1; span < TIME_W; span = 2 * span) begin
+      for (int index = TIME_W - 1; index >= int'(span); index--) begin
+        group_generate[index] = group_generate[index]
+            | (group_propagate[index] & group_generate[index-span]);
+        group_propagate[index] = group_propagate[index] & group_propagate[index-span];
+      end
+    end
+    return propagate_bits ^ {group_generate[TIME_W-2:0], carry_in};
+  endfunction
 
   logic sa_hit;
   timestamp_t sa_bucket_now;
@@ -171,8 +193,17 @@ module nat_sched_update #(
   logic chain_load;
   logic sw_clk;
 
-  // Stage A: forwarded bucket and counters
-  assign sa_hit = sw_valid && sw_row_write && sw_stream == sa_stream;
+  // Stage A: forwarded bucket and counters. The stream compare is made a cycle
+  // early between stage B and the token entering stage A, which is what the
+  // write-back and stage A registers will hold.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sa_hit <= 1'b0;
+    end else begin
+      sa_hit <= sb_valid && row_write && sb_stream == sa_stream_next;
+    end
+  end
+
   assign sa_bucket_now = sa_hit ? sw_bucket : sa_bucket;
   assign sa_pass_now = sa_hit ? sw_pass : sa_pass;
   assign sa_discard_now = sa_hit ? sw_discard : sa_discard;
@@ -230,10 +261,10 @@ module nat_sched_update #(
       sb_group_max <= sa_group_max & !sa_sweep;
       sb_deadline <= sa_deadline;
       sb_arrival_less_e2f <= sa_arrival_less_e2f;
-      sb_start <= sa_bucket_now + sa_recovery;
-      sb_full <= sa_bucket_now + TIME_W'(sa_e2f);
-      sb_start_double <= sa_bucket_now + sa_double_difference;
-      sb_group_difference <= group_time + sa_difference;
+      sb_start <= time_sum(sa_bucket_now, sa_recovery, 1'b0);
+      sb_full <= time_sum(sa_bucket_now, TIME_W'(sa_e2f), 1'b0);
+      sb_start_double <= time_sum(sa_bucket_now, sa_double_difference, 1'b0);
+      sb_group_difference <= time_sum(group_time, sa_difference, 1'b0);
       sb_arrival_difference <= sa_arrival_difference;
       sb_earliest <= (sa_group_max & !sa_sweep) ? group_time : sa_arrival;
       sb_sweep_group_time <= sa_group_max ? group_time : sa_arrival;
@@ -323,6 +354,8 @@ module nat_sched_update #(
       credit_count <= credit_next;
     end
   end
+
+  assign sw_group_index_next = sb_valid ? sb_access_group : sw_group_index;
 
   // Stage W registers
   nat_clock_gate #(

@@ -27,6 +27,9 @@ interface nat_group_if #(
   logic [GROUP_W-1:0] write_group;
   timestamp_t write_time;
 
+  // Group index the write-back registers hold in the next cycle
+  logic [GROUP_W-1:0] write_group_next;
+
   modport sched(
       output read_valid,
       output read_group,
@@ -36,7 +39,8 @@ interface nat_group_if #(
       input in_time,
       output write_valid,
       output write_group,
-      output write_time
+      output write_time,
+      output write_group_next
   );
 
   modport group(
@@ -48,7 +52,8 @@ interface nat_group_if #(
       output in_time,
       input write_valid,
       input write_group,
-      input write_time
+      input write_time,
+      input write_group_next
   );
 
 endinterface

@@ -1,7 +1,7 @@
 // Egress selection: queue heads, strict-priority offers and accepts
 //
-// Heads arrive on the two install lanes of the head bus, are staged and classified,
-// and land in the head registers of their port, pending or eligible at once. The watch
+// Heads arrive on the two install lanes of the head bus, are staged and classified by
+// their own port, and land in its head registers, pending or eligible at once. The watch
 // marks pending heads as local time reaches them. Each port offers the oldest eligible
 // head of each class, class 0 only while class 1 has nothing eligible or due.
 module nat_egress
@@ -41,80 +41,57 @@ module nat_egress
   localparam int unsigned LANES = 2;
   localparam int unsigned PORT_W = width_of(NUM_PORTS);
   localparam int unsigned LOCAL_W = width_of(QUEUES_PER_PORT);
+  localparam int unsigned QUEUE_W = width_of(NUM_QUEUES);
+  localparam int unsigned PAYLOAD_FLOPS = BUFFER_W + LENGTH_W + STREAM_W;
 
   if ((QUEUES_PER_PORT < 2) || ((QUEUES_PER_PORT & (QUEUES_PER_PORT - 1)) != 0)) begin : g_check
     $error("QUEUES_PER_PORT must be a power of two and at least 2");
   end
 
-  // Heads of all ports, for the insertion compares
-  timestamp_t [NUM_QUEUES-1:0] head_time;
+  // Pending flags of all heads, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_QUEUES-1:0] head_pending;
-  logic [NUM_QUEUES-1:0] head_class;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Install lanes
-  logic [LANES-1:0] lane_valid;
-  logic [LANES-1:0][PORT_W-1:0] lane_port;
-  logic [LANES-1:0][LOCAL_W-1:0] lane_local;
-  logic [LANES-1:0] lane_class;
-  logic [LANES-1:0] lane_pending;
+  // Payload staging of the install lanes. The fields may come straight from the data
+  // RAM, so they are registered before they fan out to the head registers.
   buffer_t [LANES-1:0] lane_buffer;
   length_t [LANES-1:0] lane_length;
   logic [LANES-1:0][STREAM_W-1:0] lane_stream;
-  timestamp_t [LANES-1:0] lane_time;
-  logic [LANES-1:0][QUEUES_PER_PORT-1:0] lane_ahead;
-  logic [LANES-1:0] lane_earliest;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    nat_egress_lane #(
-        .NUM_PORTS(NUM_PORTS),
-        .QUEUES_PER_PORT(QUEUES_PER_PORT),
-        .NUM_STREAMS(NUM_STREAMS)
-    ) u_lane (
+    logic payload_clk;
+    buffer_t buffer_held;
+    length_t length_held;
+    logic [STREAM_W-1:0] stream_held;
+
+    nat_clock_gate #(
+        .FLOPS(PAYLOAD_FLOPS)
+    ) u_payload_gate (
         .clk(clk),
-        .rst_n(rst_n),
-        .gate_force(power.gate_force),
-        .now(power.now),
-        .now_epoch(power.now_epoch),
-        .install_valid(head.install_valid[lane]),
-        .install_queue(head.install_queue[lane]),
-        .install_class(tables.queue_class[head.install_queue[lane]]),
-        .install_buffer(head.install_buffer[lane]),
-        .install_length(head.install_length[lane]),
-        .install_stream(head.install_stream[lane]),
-        .install_time(head.install_time[lane]),
-        .install_epoch(head.install_epoch[lane]),
-        .head_time(head_time),
-        .head_pending(head_pending),
-        .head_class(head_class),
-        .lane_valid(lane_valid[lane]),
-        .lane_port(lane_port[lane]),
-        .lane_local(lane_local[lane]),
-        .lane_class(lane_class[lane]),
-        .lane_pending(lane_pending[lane]),
-        .lane_buffer(lane_buffer[lane]),
-        .lane_length(lane_length[lane]),
-        .lane_stream(lane_stream[lane]),
-        .lane_time(lane_time[lane]),
-        .lane_ahead(lane_ahead[lane]),
-        .lane_earliest(lane_earliest[lane])
+        .enable(head.install_valid[lane]),
+        .force_on(power.gate_force),
+        .gated_clk(payload_clk)
     );
+
+    always_ff @(posedge payload_clk) begin
+      if (head.install_valid[lane]) begin
+        buffer_held <= head.install_buffer[lane];
+        length_held <= head.install_length[lane];
+        stream_held <= head.install_stream[lane];
+      end
+    end
+
+    assign lane_buffer[lane] = buffer_held;
+    assign lane_length[lane] = length_held;
+    assign lane_stream[lane] = stream_held;
   end
-
-  // Order of two heads installed into one port in the same cycle
-  timestamp_t lane_gap;
-  logic lane_first_before;
-  logic lane_first_ahead;
-
-  assign lane_gap = lane_time[1] - lane_time[0];
-  assign lane_first_before = (lane_gap != '0) && !lane_gap[TIME_W-1];
-  assign lane_first_ahead = lane_first_before || ((lane_time[0] == lane_time[1])
-      && ((lane_class[0] && !lane_class[1])
-          || ((lane_class[0] == lane_class[1]) && (lane_local[0] < lane_local[1]))));
 
   // Ports
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     localparam int unsigned BASE = port * QUEUES_PER_PORT;
-    logic [LANES-1:0] lane_hit;
+    logic [LANES-1:0] install_hit;
+    logic [LANES-1:0][LOCAL_W-1:0] install_local;
     logic [NUM_CLASSES-1:0] port_offer_valid;
     buffer_t [NUM_CLASSES-1:0] port_offer_buffer;
     length_t [NUM_CLASSES-1:0] port_offer_length;
@@ -122,12 +99,13 @@ module nat_egress
     timestamp_t [NUM_CLASSES-1:0] port_offer_time;
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      assign lane_hit[lane] = lane_valid[lane] && (lane_port[lane] == PORT_W'(port));
-    end
-
-    for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
-      assign watch.earliest_displaced[port][class_index] = |(lane_hit & lane_pending
-          & lane_earliest & (class_index == 1 ? lane_class : ~lane_class));
+      if (NUM_PORTS > 1) begin : g_ports
+        assign install_hit[lane] = head.install_valid[lane]
+            && (head.install_queue[lane][QUEUE_W-1:LOCAL_W] == PORT_W'(port));
+      end else begin : g_single
+        assign install_hit[lane] = head.install_valid[lane];
+      end
+      assign install_local[lane] = head.install_queue[lane][LOCAL_W-1:0];
     end
 
     nat_egress_port #(
@@ -137,25 +115,24 @@ module nat_egress
         .clk(clk),
         .rst_n(rst_n),
         .gate_force(power.gate_force),
-        .lane_hit(lane_hit),
-        .lane_local(lane_local),
-        .lane_pending(lane_pending),
-        .lane_class(lane_class),
+        .install_valid(install_hit),
+        .install_local(install_local),
+        .queue_class(tables.queue_class[BASE+:QUEUES_PER_PORT]),
+        .install_time(head.install_time),
+        .install_epoch(head.install_epoch),
         .lane_buffer(lane_buffer),
         .lane_length(lane_length),
         .lane_stream(lane_stream),
-        .lane_time(lane_time),
-        .lane_ahead(lane_ahead),
-        .lane_first_ahead(lane_first_ahead),
+        .now(power.now),
+        .now_epoch(power.now_epoch),
         .mark_valid(watch.mark_valid[port]),
         .mark_queue(watch.mark_queue[port]),
         .class1_check_failed(watch.class1_check_failed[port]),
         .earliest_valid(watch.earliest_valid[port]),
         .earliest_queue(watch.earliest_queue[port]),
         .earliest_time(watch.earliest_time[port]),
-        .head_time(head_time[BASE+:QUEUES_PER_PORT]),
+        .earliest_displaced(watch.earliest_displaced[port]),
         .head_pending(head_pending[BASE+:QUEUES_PER_PORT]),
-        .head_class(head_class[BASE+:QUEUES_PER_PORT]),
         .offer_valid(port_offer_valid),
         .offer_ready(offer_ready[NUM_CLASSES*port+:NUM_CLASSES]),
         .offer_buffer(port_offer_buffer),

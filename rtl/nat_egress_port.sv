@@ -11,6 +11,7 @@ module nat_egress_port
   import nat_pkg::NUM_CLASSES;
   import nat_pkg::TIME_W;
   import nat_pkg::buffer_t;
+  import nat_pkg::epoch_t;
   import nat_pkg::length_t;
   import nat_pkg::timestamp_t;
   import nat_pkg::width_of;
@@ -25,17 +26,19 @@ module nat_egress_port
     input logic rst_n,
     input logic gate_force,
 
-    // Classified installs aimed at this port
-    input logic [LANES-1:0] lane_hit,
-    input logic [LANES-1:0][LOCAL_W-1:0] lane_local,
-    input logic [LANES-1:0] lane_pending,
-    input logic [LANES-1:0] lane_class,
+    // Installs from the head bus aimed at this port, and the staged payload
+    input logic [LANES-1:0] install_valid,
+    input logic [LANES-1:0][LOCAL_W-1:0] install_local,
+    input logic [QUEUES_PER_PORT-1:0] queue_class,
+    input timestamp_t [LANES-1:0] install_time,
+    input epoch_t [LANES-1:0] install_epoch,
     input buffer_t [LANES-1:0] lane_buffer,
     input length_t [LANES-1:0] lane_length,
     input logic [LANES-1:0][STREAM_W-1:0] lane_stream,
-    input timestamp_t [LANES-1:0] lane_time,
-    input logic [LANES-1:0][QUEUES_PER_PORT-1:0] lane_ahead,
-    input logic lane_first_ahead,
+
+    // Local time
+    input timestamp_t now,
+    input epoch_t now_epoch,
 
     // Watch
     input logic mark_valid,
@@ -44,11 +47,10 @@ module nat_egress_port
     output logic [NUM_CLASSES-1:0] earliest_valid,
     output logic [NUM_CLASSES-1:0][LOCAL_W-1:0] earliest_queue,
     output timestamp_t [NUM_CLASSES-1:0] earliest_time,
+    output logic [NUM_CLASSES-1:0] earliest_displaced,
 
-    // Heads for the insertion compares
-    output timestamp_t [QUEUES_PER_PORT-1:0] head_time,
+    // Pending flags of the heads
     output logic [QUEUES_PER_PORT-1:0] head_pending,
-    output logic [QUEUES_PER_PORT-1:0] head_class,
 
     // Offers by class, and accepts by queue
     output logic [NUM_CLASSES-1:0] offer_valid,
@@ -63,6 +65,26 @@ module nat_egress_port
   localparam int unsigned PAIRS = QUEUES_PER_PORT * (QUEUES_PER_PORT - 1) >> 1;
   localparam int unsigned HEAD_FLOPS = 1 + BUFFER_W + LENGTH_W + STREAM_W + TIME_W;
   localparam int unsigned OFFER_FLOPS = LOCAL_W + BUFFER_W + LENGTH_W + STREAM_W + TIME_W;
+
+  localparam int unsigned TREE_W = 1 << $clog2(TIME_W);
+
+  // Unsigned a < b, as a prefix tree rather than
+  // the ripple chain synthesis makes of a subtract
+  function automatic logic time_below(logic [TIME_W-2:0] a, logic [TIME_W-2:0] b);
+    logic [TREE_W-1:0] less;
+    logic [TREE_W-1:0] same;
+    less = '0;
+    same = '1;
+    less[TIME_W-2:0] = ~a & b;
+    same[TIME_W-2:0] = ~(a ^ b);
+    for (int unsigned span = 1; span < TREE_W; span = 2 * span) begin
+      for (int unsigned index = 0; index + span < TREE_W; index = index + 2 * span) begin
+        less[index] = less[index+span] | (same[index+span] & less[index]);
+        same[index] = same[index+span] & same[index];
+      end
+    end
+    return less[0];
+  endfunction
 
   // Bit of the pair (first, second) in the triangular matrix, first < second
   function automatic int unsigned pair_index(int unsigned first, int unsigned second);
@@ -82,9 +104,65 @@ module nat_egress_port
   endfunction
 
   logic [QUEUES_PER_PORT-1:0] head_eligible;
+  logic [QUEUES_PER_PORT-1:0] head_class;
+  timestamp_t [QUEUES_PER_PORT-1:0] head_time;
   buffer_t [QUEUES_PER_PORT-1:0] head_buffer;
   length_t [QUEUES_PER_PORT-1:0] head_length;
   logic [QUEUES_PER_PORT-1:0][STREAM_W-1:0] head_stream;
+
+  // Install lanes
+  logic [LANES-1:0] lane_hit;
+  logic [LANES-1:0][LOCAL_W-1:0] lane_local;
+  logic [LANES-1:0] lane_class;
+  logic [LANES-1:0] lane_pending;
+  timestamp_t [LANES-1:0] lane_time;
+  logic [LANES-1:0][QUEUES_PER_PORT-1:0] lane_ahead;
+  logic [LANES-1:0] lane_earliest;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    nat_egress_lane #(
+        .QUEUES_PER_PORT(QUEUES_PER_PORT)
+    ) u_lane (
+        .clk(clk),
+        .rst_n(rst_n),
+        .gate_force(gate_force),
+        .now(now),
+        .now_epoch(now_epoch),
+        .install_valid(install_valid[lane]),
+        .install_local(install_local[lane]),
+        .install_class(queue_class[install_local[lane]]),
+        .install_time(install_time[lane]),
+        .install_epoch(install_epoch[lane]),
+        .head_time(head_time),
+        .head_pending(head_pending),
+        .head_class(head_class),
+        .lane_valid(lane_hit[lane]),
+        .lane_local(lane_local[lane]),
+        .lane_class(lane_class[lane]),
+        .lane_pending(lane_pending[lane]),
+        .lane_time(lane_time[lane]),
+        .lane_ahead(lane_ahead[lane]),
+        .lane_earliest(lane_earliest[lane])
+    );
+  end
+
+  // Order of two heads installed into this port in the same cycle
+  logic lane_first_borrow;
+  logic lane_first_before;
+  logic lane_first_ahead;
+
+  assign lane_first_borrow = time_below(lane_time[1][TIME_W-2:0], lane_time[0][TIME_W-2:0]);
+  assign lane_first_before = (lane_time[0] != lane_time[1])
+      && !(lane_time[1][TIME_W-1] ^ lane_time[0][TIME_W-1] ^ lane_first_borrow);
+  assign lane_first_ahead = lane_first_before || ((lane_time[0] == lane_time[1])
+      && ((lane_class[0] && !lane_class[1])
+          || ((lane_class[0] == lane_class[1]) && (lane_local[0] < lane_local[1]))));
+
+  // A head becomes pending ahead of the earliest one of its class
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_displace
+    assign earliest_displaced[class_index] = |(lane_hit & lane_pending & lane_earliest
+        & (class_index == 1 ? lane_class : ~lane_class));
+  end
 
   logic [QUEUES_PER_PORT-1:0][LANES-1:0] install_lane;
   logic [QUEUES_PER_PORT-1:0] install;
@@ -149,16 +227,30 @@ module nat_egress_port
   end
 
   // Age matrix. A head that changes state rewrites its pairs, and a pair of heads
-  // that change together is settled by the lane compare or by queue index.
+  // that change together is settled by the lane compare or by queue index. The
+  // pending flags of the lanes come last out of the install compare, so the update
+  // is formed for each of their four values and picked by them at the end.
+  localparam int unsigned CASES = 1 << LANES;
+
   logic [PAIRS-1:0] order;
   logic [PAIRS-1:0] order_next;
+  logic [CASES-1:0][PAIRS-1:0] order_case;
+  logic [LANES-1:0] order_pick;
   logic order_load;
   logic order_clk;
   logic [QUEUES_PER_PORT-1:0][QUEUES_PER_PORT-1:0] behind;
 
-  for (genvar first = 0; first < QUEUES_PER_PORT; first++) begin : g_row
-    for (genvar second = 0; second < QUEUES_PER_PORT; second++) begin : g_column
-      if (first < second) begin : g_pair
+  for (genvar pending_case = 0; pending_case < CASES; pending_case++) begin : g_case
+    logic [QUEUES_PER_PORT-1:0] case_pending;
+    logic [QUEUES_PER_PORT-1:0] case_eligible;
+
+    for (genvar slot = 0; slot < QUEUES_PER_PORT; slot++) begin : g_slot
+      assign case_pending[slot]  = |(install_lane[slot] & LANES'(pending_case));
+      assign case_eligible[slot] = (install[slot] && !case_pending[slot]) || mark[slot];
+    end
+
+    for (genvar first = 0; first < QUEUES_PER_PORT; first++) begin : g_row
+      for (genvar second = first + 1; second < QUEUES_PER_PORT; second++) begin : g_pair
         localparam int unsigned PAIR = pair_index(first, second);
         logic first_by_lane;
         logic second_by_lane;
@@ -169,23 +261,36 @@ module nat_egress_port
             : lane_ahead[0][first];
 
         always_comb begin
-          if (install_pending[first] && install_pending[second]) begin
-            order_next[PAIR] = install_lane[first][0] ? lane_first_ahead : !lane_first_ahead;
-          end else if (install_pending[first]) begin
-            order_next[PAIR] = first_by_lane;
-          end else if (install_pending[second]) begin
-            order_next[PAIR] = !second_by_lane;
-          end else if (become_eligible[first] && become_eligible[second]) begin
-            order_next[PAIR] = 1'b1;
-          end else if (become_eligible[first]) begin
-            order_next[PAIR] = !head_eligible[second];
-          end else if (become_eligible[second]) begin
-            order_next[PAIR] = head_eligible[first];
+          if (case_pending[first] && case_pending[second]) begin
+            order_case[pending_case][PAIR] = install_lane[first][0] ? lane_first_ahead
+                : !lane_first_ahead;
+          end else if (case_pending[first]) begin
+            order_case[pending_case][PAIR] = first_by_lane;
+          end else if (case_pending[second]) begin
+            order_case[pending_case][PAIR] = !second_by_lane;
+          end else if (case_eligible[first] && case_eligible[second]) begin
+            order_case[pending_case][PAIR] = 1'b1;
+          end else if (case_eligible[first]) begin
+            order_case[pending_case][PAIR] = !head_eligible[second];
+          end else if (case_eligible[second]) begin
+            order_case[pending_case][PAIR] = head_eligible[first];
           end else begin
-            order_next[PAIR] = order[PAIR];
+            order_case[pending_case][PAIR] = order[PAIR];
           end
         end
+      end
+    end
+  end
 
+  // Lanes without an install give no pending flag, which also keeps an unloaded
+  // lane register out of the pick
+  assign order_pick = lane_hit & lane_pending;
+  assign order_next = order_case[order_pick];
+
+  for (genvar first = 0; first < QUEUES_PER_PORT; first++) begin : g_row
+    for (genvar second = 0; second < QUEUES_PER_PORT; second++) begin : g_column
+      if (first < second) begin : g_pair
+        localparam int unsigned PAIR = pair_index(first, second);
         assign behind[second][first] = order[PAIR];
         assign behind[first][second] = !order[PAIR];
       end else if (first == second) begin : g_self
@@ -194,7 +299,8 @@ module nat_egress_port
     end
   end
 
-  assign order_load = |(install_pending | become_eligible);
+  // Every install or mark changes the state of a head
+  assign order_load = (|lane_hit) || mark_valid;
 
   nat_clock_gate #(
       .FLOPS(PAIRS)

@@ -12,6 +12,8 @@ module nat_egress_lane
   import nat_pkg::TIME_W;
   import nat_pkg::epoch_t;
   import nat_pkg::timestamp_t;
+  import nat_pkg::time_before;
+  import nat_pkg::time_difference;
   import nat_pkg::width_of;
 #(
     parameter int unsigned QUEUES_PER_PORT = nat_pkg::QUEUES_PER_PORT,
@@ -46,57 +48,6 @@ module nat_egress_lane
 );
 
   localparam int unsigned STAGE_FLOPS = LOCAL_W + 1 + TIME_W + EPOCH_W;
-  localparam int unsigned TREE_W = 1 << $clog2(TIME_W);
-
-  // The compares and the subtract below are written as prefix trees, because
-  // synthesis maps a plain subtract to a ripple chain of about 48 cells.
-
-  // Unsigned a < b
-  function automatic logic below(logic [TIME_W-2:0] a, logic [TIME_W-2:0] b);
-    logic [TREE_W-1:0] less;
-    logic [TREE_W-1:0] same;
-    less = '0;
-    same = '1;
-    less[TIME_W-2:0] = ~a & b;
-    same[TIME_W-2:0] = ~(a ^ b);
-    for (int unsigned span = 1; span < TREE_W; span = 2 * span) begin
-      for (int unsigned index = 0; index + span < TREE_W; index = index + 2 * span) begin
-        less[index] = less[index+span] | (same[index+span] & less[index]);
-        same[index] = same[index+span] & same[index];
-      end
-    end
-    return less[0];
-  endfunction
-
-  // Modular order: a is before b, and not equal
-  function automatic logic strictly_before(timestamp_t a, timestamp_t b);
-    return (a != b) && !(b[TIME_W-1] ^ a[TIME_W-1] ^ below(b[TIME_W-2:0], a[TIME_W-2:0]));
-  endfunction
-
-  // a - b with its borrow, by a Kogge-Stone carry tree
-  function automatic logic [TIME_W:0] subtract(timestamp_t a, timestamp_t b);
-    timestamp_t propagate_bits;
-    timestamp_t generate_bits;
-    timestamp_t group_generate;
-    timestamp_t group_propagate;
-    logic [TIME_W:0] carry;
-    propagate_bits  = a ^ ~b;
-    generate_bits   = a & ~b;
-    group_generate  = generate_bits;
-    group_propagate = propagate_bits;
-    for (int unsigned span = 1; span < TIME_W; span = 2 * span) begin
-      for (int index = TIME_W - 1; index >= int'(span); index--) begin
-        group_generate[index] = group_generate[index]
-            | (group_propagate[index] & group_generate[index-span]);
-        group_propagate[index] = group_propagate[index] & group_propagate[index-span];
-      end
-    end
-    carry[0] = 1'b1;
-    for (int unsigned index = 0; index < TIME_W; index++) begin
-      carry[index+1] = group_generate[index] | group_propagate[index];
-    end
-    return {!carry[TIME_W], propagate_bits ^ carry[TIME_W-1:0]};
-  endfunction
 
   // Staging register
   epoch_t stage_epoch;
@@ -131,7 +82,7 @@ module nat_egress_lane
   timestamp_t time_ahead;
   logic epoch_match;
 
-  assign {time_borrow, time_ahead} = subtract(lane_time, now);
+  assign {time_borrow, time_ahead} = time_difference(lane_time, now);
   assign epoch_match = time_borrow ? (stage_epoch == epoch_t'(now_epoch + 1'b1))
       : (stage_epoch == now_epoch);
   assign lane_pending = epoch_match && (time_ahead != '0) && (time_ahead <= PENDING_WINDOW);
@@ -146,7 +97,7 @@ module nat_egress_lane
     logic tie_won;
     logic lower_queue;
 
-    assign earlier = strictly_before(lane_time, head_time[slot]);
+    assign earlier = time_before(lane_time, head_time[slot]);
     assign equal   = head_time[slot] == lane_time;
 
     // Ties go to class 1, then to the lower queue

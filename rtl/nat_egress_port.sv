@@ -14,6 +14,7 @@ module nat_egress_port
   import nat_pkg::epoch_t;
   import nat_pkg::length_t;
   import nat_pkg::timestamp_t;
+  import nat_pkg::time_below;
   import nat_pkg::width_of;
 #(
     parameter int unsigned QUEUES_PER_PORT = nat_pkg::QUEUES_PER_PORT,
@@ -66,25 +67,7 @@ module nat_egress_port
   localparam int unsigned HEAD_FLOPS = 1 + BUFFER_W + LENGTH_W + STREAM_W + TIME_W;
   localparam int unsigned OFFER_FLOPS = LOCAL_W + BUFFER_W + LENGTH_W + STREAM_W + TIME_W;
 
-  localparam int unsigned TREE_W = 1 << $clog2(TIME_W);
 
-  // Unsigned a < b, as a prefix tree rather than
-  // the ripple chain synthesis makes of a subtract
-  function automatic logic time_below(logic [TIME_W-2:0] a, logic [TIME_W-2:0] b);
-    logic [TREE_W-1:0] less;
-    logic [TREE_W-1:0] same;
-    less = '0;
-    same = '1;
-    less[TIME_W-2:0] = ~a & b;
-    same[TIME_W-2:0] = ~(a ^ b);
-    for (int unsigned span = 1; span < TREE_W; span = 2 * span) begin
-      for (int unsigned index = 0; index + span < TREE_W; index = index + 2 * span) begin
-        less[index] = less[index+span] | (same[index+span] & less[index]);
-        same[index] = same[index+span] & same[index];
-      end
-    end
-    return less[0];
-  endfunction
 
   // Bit of the pair (first, second) in the triangular matrix, first < second
   function automatic int unsigned pair_index(int unsigned first, int unsigned second);

@@ -107,11 +107,77 @@ package nat_pkg;
   localparam int unsigned OWNER_INGRESS_LSB = 4;
   localparam int unsigned OWNER_EGRESS_LSB = 8;
 
-  // Modular time order: a is at or before b
+  // Time arithmetic as prefix trees. Synthesis builds a plain 48-bit add or
+  // compare as a ripple chain of about 48 cells, which misses the clock.
+  localparam int unsigned TREE_W = 1 << $clog2(TIME_W);
+
+  // Unsigned a < b on all but the top bit
+  function automatic logic time_below(logic [TIME_W-2:0] a, logic [TIME_W-2:0] b);
+    logic [TREE_W-1:0] less;
+    logic [TREE_W-1:0] same;
+    less = '0;
+    same = '1;
+    less[TIME_W-2:0] = ~a & b;
+    same[TIME_W-2:0] = ~(a ^ b);
+    for (int unsigned span = 1; span < TREE_W; span = 2 * span) begin
+      for (int unsigned index = 0; index + span < TREE_W; index = index + 2 * span) begin
+        less[index] = less[index+span] | (same[index+span] & less[index]);
+        same[index] = same[index+span] & same[index];
+      end
+    end
+    return less[0];
+  endfunction
+
+  // Modular order: a is at or before b, that is (b - a) mod 2^48 < 2^47
   function automatic logic time_at_or_before(timestamp_t a, timestamp_t b);
-    timestamp_t difference;
-    difference = b - a;
-    return difference < HALF_RANGE;
+    return !(b[TIME_W-1] ^ a[TIME_W-1] ^ time_below(b[TIME_W-2:0], a[TIME_W-2:0]));
+  endfunction
+
+  // Modular order: a is before b and not equal
+  function automatic logic time_before(timestamp_t a, timestamp_t b);
+    return (a != b) && time_at_or_before(a, b);
+  endfunction
+
+  // a + b + carry_in by a Kogge-Stone carry tree
+  function automatic timestamp_t time_sum(timestamp_t a, timestamp_t b, logic carry_in);
+    timestamp_t propagate_bits;
+    timestamp_t group_generate;
+    timestamp_t group_propagate;
+    propagate_bits = a ^ b;
+    group_generate = a & b;
+    group_generate[0] = group_generate[0] | (propagate_bits[0] & carry_in);
+    group_propagate = propagate_bits;
+    for (int unsigned span = 1; span < TIME_W; span = 2 * span) begin
+      for (int index = TIME_W - 1; index >= int'(span); index--) begin
+        group_generate[index] = group_generate[index]
+            | (group_propagate[index] & group_generate[index-span]);
+        group_propagate[index] = group_propagate[index] & group_propagate[index-span];
+      end
+    end
+    return propagate_bits ^ {group_generate[TIME_W-2:0], carry_in};
+  endfunction
+
+  // a - b, with the borrow on top
+  function automatic logic [TIME_W:0] time_difference(timestamp_t a, timestamp_t b);
+    timestamp_t propagate_bits;
+    timestamp_t group_generate;
+    timestamp_t group_propagate;
+    logic [TIME_W:0] carry;
+    propagate_bits  = a ^ ~b;
+    group_generate  = a & ~b;
+    group_propagate = propagate_bits;
+    for (int unsigned span = 1; span < TIME_W; span = 2 * span) begin
+      for (int index = TIME_W - 1; index >= int'(span); index--) begin
+        group_generate[index] = group_generate[index]
+            | (group_propagate[index] & group_generate[index-span]);
+        group_propagate[index] = group_propagate[index] & group_propagate[index-span];
+      end
+    end
+    carry[0] = 1'b1;
+    for (int unsigned index = 0; index < TIME_W; index++) begin
+      carry[index+1] = group_generate[index] | group_propagate[index];
+    end
+    return {!carry[TIME_W], propagate_bits ^ carry[TIME_W-1:0]};
   endfunction
 
   function automatic int unsigned width_of(int unsigned count);

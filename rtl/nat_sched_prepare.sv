@@ -111,25 +111,6 @@ module nat_sched_prepare #(
 
   import nat_pkg::*;
 
-  // Sum by a Kogge-Stone carry tree, because synthesis makes a ripple chain of
-  // a plain add
-  function automatic timestamp_t time_sum(timestamp_t a, timestamp_t b, logic carry_in);
-    timestamp_t propagate_bits;
-    timestamp_t group_generate;
-    timestamp_t group_propagate;
-    propagate_bits = a ^ b;
-    group_generate = a & b;
-    group_generate[0] = group_generate[0] | (propagate_bits[0] & carry_in);
-    group_propagate = propagate_bits;
-    for (int unsigned span = 1; span < TIME_W; span = 2 * span) begin
-      for (int index = TIME_W - 1; index >= int'(span); index--) begin
-        group_generate[index] = group_generate[index]
-            | (group_propagate[index] & group_generate[index-span]);
-        group_propagate[index] = group_propagate[index] & group_propagate[index-span];
-      end
-    end
-    return propagate_bits ^ {group_generate[TIME_W-2:0], carry_in};
-  endfunction
 
   localparam int unsigned META_W = STREAM_W + GROUP_W + BUFFER_W + LENGTH_W + TIME_W + QUEUE_W + 8;
   localparam int unsigned ROW_W = 1 + GROUP_W + RATE_W + BURST_W + E2F_W + TIME_W + 2 * COUNTER_W;

@@ -22,30 +22,8 @@ module nat_watch
     nat_power_if.unit power
 );
 
-  localparam int unsigned TREE_W = 1 << $clog2(TIME_W);
 
-  // Unsigned a < b, as a prefix tree rather than
-  // the ripple chain synthesis makes of a subtract
-  function automatic logic below(logic [TIME_W-2:0] a, logic [TIME_W-2:0] b);
-    logic [TREE_W-1:0] less;
-    logic [TREE_W-1:0] same;
-    less = '0;
-    same = '1;
-    less[TIME_W-2:0] = ~a & b;
-    same[TIME_W-2:0] = ~(a ^ b);
-    for (int unsigned span = 1; span < TREE_W; span = 2 * span) begin
-      for (int unsigned index = 0; index + span < TREE_W; index = index + 2 * span) begin
-        less[index] = less[index+span] | (same[index+span] & less[index]);
-        same[index] = same[index+span] & same[index];
-      end
-    end
-    return less[0];
-  endfunction
 
-  // Modular order, a is at or before b
-  function automatic logic at_or_before(timestamp_t a, timestamp_t b);
-    return !(b[TIME_W-1] ^ a[TIME_W-1] ^ below(b[TIME_W-2:0], a[TIME_W-2:0]));
-  endfunction
 
   // Class checked this cycle, shared by all ports
   logic check_class;
@@ -69,7 +47,7 @@ module nat_watch
 
     // Comparator
     assign compare_time = armed_time[port][check_class];
-    assign reached = at_or_before(compare_time, power.now);
+    assign reached = nat_pkg::time_at_or_before(compare_time, power.now);
     assign fire = armed_valid[port][check_class] && reached;
 
     assign watch.mark_valid[port] = fire;

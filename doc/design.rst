@@ -75,11 +75,12 @@ Units
        dequeue per cycle, head fetch and install.
    * - Eligibility watch
      - ``nat_watch``
-     - Earliest pending head of every port and class, one comparator per port.
+     - Armed copy of the earliest pending head of every port and class, one
+       comparator per port.
    * - Egress selection
      - ``nat_egress``
-     - Head registers of all queues, ordering of eligible heads, strict
-       priority and the 16 offer registers.
+     - Head registers of all queues, a per-port copy of the install lanes, an
+       age matrix per port, strict priority and the 16 offer registers.
    * - Power and sweeper
      - ``nat_power``
      - Registers local time and counts its wraps, runs the sweeper and sets the
@@ -109,12 +110,32 @@ the descriptor manager, picked so that ``{epoch, time}`` lies within 2^47 of
 ``{now_epoch, now}``. Queue heads can then be compared with local time over 64
 bits, which matters after a port has been stalled for seconds.
 
+Local time must not step by 2^40 LSB or more in one cycle. A real clock moves by
+2.083 ns, so this only restricts testbenches that fast-forward time. The limit
+matters for the watch, which compares each armed head every second cycle and
+takes a few cycles to rearm. With the limit, local time can be at most a few
+times 2^40 past a head when the watch finally compares it, far inside 2^47.
+
+The 48-bit adds, subtracts and compares are written as prefix trees, because
+synthesis builds a plain ``+`` or ``<`` as a ripple chain of about 48 cells, and
+that misses the 2.083 ns cycle. ``nat_pkg`` holds the shared functions:
+``time_sum`` (a Kogge-Stone carry tree with a carry in, so ``a - b`` is
+``time_sum(a, ~b, 1)``), ``time_difference`` (the same tree for ``a - b``, with
+the borrow on top), ``time_below`` (an unsigned less-than over the low 47 bits)
+and the modular orders ``time_at_or_before`` and ``time_before``. The modular
+order needs no subtract, because the top bit of ``b - a`` is
+``b[47] ^ a[47]`` flipped by the borrow of the low 47 bits, which is
+``time_below``. The scheduler, the group state, egress and the watch all use
+these functions.
+
 The multiply is 14 x 38 bits for the recovery duration ``L`` and runs over two
-stages. Stage S3 forms the partial products, reduces them in a carry-save tree and
-adds the rounding constant 2^8 - 1, and stage S4 does the final carry-propagate
-add and drops the low 8 bits. The empty-to-full duration is computed once per
-stream write in ``nat_regs`` by a small sequential multiplier, under APB wait
-states, because that is not a throughput path.
+stages. Stage S3 forms the fourteen partial products and reduces them with the
+rounding constant 2^5 - 1 to a sum and a carry word. Stage S4 adds the two with
+the same carry tree and drops the low 5 bits. That gives
+``ceil(8 * length * ns_per_bit / 2^8)`` without the factor 8 ever being formed.
+The empty-to-full duration is computed once per stream write in ``nat_regs`` by
+a sequential multiplier, under APB wait states, because that is not a throughput
+path.
 
 We round every time later, never earlier. ``L`` rounds up and ``e2f`` rounds down,
 so the hardware behaves like an exact bucket fed slightly longer frames with a
@@ -136,17 +157,17 @@ The ingress FIFO holds eight descriptors, enough to keep ``in_ready`` high
 through the bursts that eight ports at line rate produce. The scheduler takes a
 token every second cycle, because the stream RAM is single-ported and each token
 reads and later writes its row. A token is a frame, a stream command from the
-registers or a sweep. Frames take priority, a sweep gets in once it is urgent,
-and a command gets in once no older token of its stream is still in flight.
-Younger tokens of that stream then wait for the command's write-back. Commands
-and sweeps are rare, so this costs nothing measurable.
+registers or a sweep. A command goes first, but only once no older token of its
+stream is still in flight, and younger tokens of that stream then wait for its
+write-back. An urgent sweep comes next, then frames, then a sweep that is not
+yet urgent. Commands and sweeps are rare, so this costs nothing measurable.
 
 The configured and enable flags of every stream are kept in flops (two bits per
 stream) next to the RAM. Stage S0 can then reject a frame of an unconfigured or
 disabled stream without a RAM read, and a row that was never written is never
 read into the datapath. RAM contents are not reset.
 
-Every token reserves a slot in the 16-entry release FIFO at S0, and S0 stalls
+Every frame reserves a slot in the 16-entry release FIFO at S0 and waits there
 when none is free. Past S0 the pipeline never stalls, which keeps the forwarding
 simple and makes the length of the pipeline a constant. ``nat_regs`` relies on
 that constant for qmap writes. When a qmap entry changes, the scheduler drops
@@ -166,9 +187,10 @@ Stages
    * - S0
      - FIFO head, flag check, qmap lookup, copy detection, release slot
    * - S1
-     - stream RAM read, arrival window check against ``now``
+     - stream RAM read, ``now - a`` split into the borrow of the low 40 bits
+       and the difference of the high 8 bits
    * - S2
-     - stream row registered
+     - stream row registered, arrival window check
    * - S3
      - group RAM read, residence time lookup, multiply stage 1
    * - S4
@@ -194,6 +216,13 @@ and ``S + D = B + (2L - e2f)`` in A) and only select in B. The residence check
 splits the same way: ``E`` is within ``a + mrt`` exactly when both ``max(a, G)``
 and ``S`` are, and ``a`` always is.
 
+The arrival window check is split over S1 and S2 in the same spirit. A frame is
+in the window when ``(now - a) mod 2^48 <= 2^40``. S1 takes the borrow of the
+low 40 bits as a compare, subtracts the high 8 bits with that borrow and notes
+whether the low 40 bits are equal. S2 then only tests the high difference for 0,
+or for 1 with equal low bits, which is exactly a distance of 2^40. The ``now``
+used is the one of the RAM read cycle. Commands and sweeps skip the check.
+
 Forwarding
 ----------
 
@@ -202,13 +231,18 @@ We forward on two keys separately. ``B`` and the counters come from the youngest
 older token of the same stream, and ``G`` comes from the youngest older token of
 the same group. When that token is exactly two cycles ahead, the value comes
 from stage B's output registers. Otherwise it comes from a short history of
-tokens between their RAM read and their write-back. Matching stream and group
+tokens between their RAM read and their write-back. The stream compare for the
+stage B bypass is made a cycle early, between the token in stage B and the token
+about to enter stage A, and registered. In the cycle of the bypass the late mux
+in stage A then waits on a flop only. Matching stream and group
 separately matters, because two streams can share a group while keeping their
 own buckets. A sweep's group key is the group it sweeps, not the stream's.
 
 ``nat_group`` follows the same idea. Its read in S3 travels down a copy of the
 pipeline to stage A, and each write-back on the way replaces the time if it is
-for the same group, with a final bypass from a write in the same cycle.
+for the same group, with a final bypass from a write in the same cycle. The group
+compare of that final bypass is also made a cycle early, on the values that the
+write-back and stage A registers will hold next.
 
 Multicast copies
 ----------------
@@ -250,52 +284,96 @@ Descriptor manager
    * - link RAM
      - 1,024 words holding four 12-bit links each, 1R1W with a lane mask
    * - free lists
-     - one per bank, a FIFO of freed indices in a 1R1W register file plus a
-       counter of never-used indices
+     - one per bank, a three-entry output buffer in flops, a FIFO of freed
+       indices in a 1R1W register file behind it and a counter of never-used
+       indices
 
 The fresh-index counter hands out indices that were never used, so reset needs no
-pass that fills the free lists. An enqueue takes its index from the bank that
-this cycle's data read does not use, and falls back to waiting a cycle for the
-read if the other bank is empty. A frame for an empty queue skips the data RAM and
-is installed straight into the head registers on lane 1 of the head bus.
-Otherwise we write the data word and ``link[tail]``.
+pass that fills the free lists. An enqueue takes its index from the bank that the
+pending data read leaves alone. If that bank's list is empty, the enqueue takes
+the other bank and the read waits a cycle. A frame for an empty queue skips the
+data RAM and is installed straight into the head registers on lane 1 of the head
+bus. Otherwise we write the data word and ``link[tail]``.
+
+Every RAM pin is driven from flops, so each access is decided a cycle before the
+macro sees it. The data RAM address, select and write data are registered, the
+link write reaches the RAM a cycle after its enqueue, and the free-list writes are
+registered the same way. A read can therefore meet the write to the same entry
+that is still in its register, and the RAM would return the old word. Both the
+link RAM and the free-list RAM forward the registered write value in that case.
+The link case happens when a dequeue follows right behind an append to a
+one-frame queue.
+
+A freed index is also registered on its way to the free list and counts as free
+while it sits there. Its credit goes back to the scheduler in the serve cycle,
+and the index is in the list by the time a frame using that credit can arrive,
+two cycles later. The spill and refill decisions of a free list look at
+registered state only, not at the allocation of the same cycle, which keeps the
+RAM pins and pointers off the allocation path. The third buffer entry makes up
+for that. Whenever the RAM holds indices, the buffer still holds two, or one with
+a read in flight, so one allocation per cycle is sustained.
 
 When a head is accepted, its queue's bit is set in a 128-bit pending-dequeue mask.
 Every queue can have one accepted head waiting, so a FIFO of accepts would have to
-be as deep as the number of queues anyway. One dequeue per cycle is served
-round-robin from the mask. It frees the head index, returns a credit and, if the
-queue holds more, reads ``link[head]`` and in the next cycle the successor's data
-word, which is installed on lane 0. We read the link at dequeue time rather than
-at install time, because the successor of a queue's last frame only exists once
-the next frame arrives. When an enqueue and a dequeue hit the same queue in one
-cycle, the dequeue goes first, and bypasses carry the enqueue's link write to the
-dequeue's link read and the enqueue's descriptor to the install.
+be as deep as the number of queues anyway. One dequeue per cycle is picked
+round-robin from the mask and registered into the serve stage. The arbiter keeps
+its pointer as a thermometer mask of the positions above the last grant. One
+prefix OR over the masked requests and one over all requests give the lowest
+request of each and the next mask, so a pick needs no subtract and no compare
+with a pointer.
+
+The serve stage frees the head index, returns a credit and, if the queue holds
+more, reads ``link[head]``. The successor's index goes into a four-entry fetch
+queue, and its data word is read from there and installed on lane 0. The arbiter
+picks only while the fetch queue has room for every dequeue in flight, so the
+serve stage never stalls. We read the link at dequeue time rather than at
+install time, because the successor of a queue's last frame only exists once the
+next frame arrives. When an enqueue and a dequeue hit the same queue in one
+cycle, the dequeue goes first, so an enqueue behind a lone accepted head finds
+the queue empty and is installed directly.
 
 
 Watch and egress
 ================
 
 Every queue head sits in ``nat_egress`` with its eligibility time, epoch and
-payload, and two flags, valid and eligible. At install we take the 64-bit
-difference between the head's ``{epoch, time}`` and ``{now_epoch, now}``. The
-head is pending when that difference lies in (0, 2^44 + 2^40], which covers
-every time the scheduler can assign, and due otherwise. A due head is marked
-eligible at once.
+payload, and two flags, pending and eligible. Each port keeps its own registered
+copy of both install lanes, loaded only for installs into its own queues. The
+compares then see the port's heads without a mux across ports, and each copy of
+the install time drives only its own port. The payload (buffer, length and
+stream) is registered once per lane and shared by all ports.
 
-Pending heads go to ``nat_watch``, which keeps for each port and each class the
-earliest pending head (armed, with a valid bit) and the next one (staged). The
-armed time reloads only when that earliest head changes, and the valid bit drops
-on any change of the pending set until the new earliest head is known, so a time
-that has already fired can never mark a second head. Each port has one 48-bit
-comparator, which checks class 1 and class 0 in alternate cycles. When the armed
-head is reached it is marked eligible and the staged head moves up. Pending heads
-are all within 2^44 + 2^40 of local time, so these compares never meet the
-wrap.
+In the cycle after the install, the port's lane copy takes the 64-bit difference
+between the head's ``{epoch, time}`` and ``{now_epoch, now}``. Only a zero epoch
+difference matters, so this is the 48-bit subtract and two epoch equalities. The
+head is pending when the difference lies in (0, 2^44 + 2^40], which covers every
+time the scheduler can assign, and due otherwise. A due head is marked eligible
+at once. In the same cycle the lane compares the new time with every head of the
+port, ties going to class 1 and then to the lower queue, and the head registers
+load in the next cycle.
 
-Eligible heads are ordered by the cycle in which they were marked, ties going to
-the lower queue index. Each port keeps a 16 x 16 age matrix for that, which
-needs no time compare at all. Ordering eligible heads by time would break after a
-long stall, because three times more than 2^47 apart have no oldest among them.
+Each port ranks its heads in one age matrix, kept as the 120 bits of the upper
+triangle of a 16 x 16 matrix. Pending heads are ranked by eligibility time, as
+the lane compares found it, and eligible heads by the cycle in which they were
+marked, ties going to the lower queue index. Ranking eligible heads by time would
+break after a long stall, because three times more than 2^47 apart have no oldest
+among them. A head that changes state rewrites its pairs, and a pair that changes
+together is settled by the compare between the two lanes or by queue index. The
+pending flags come last out of the lane logic, so the next matrix is formed for
+each of the four combinations of the two lanes' flags and the flags pick one at
+the end.
+
+From the matrix, ``nat_watch`` gets the earliest pending head of each port and
+class. The watch keeps an armed copy of it (queue and time) with a valid bit. The
+valid bit is cleared when the armed head fires and when a newly installed pending
+head enters ahead of the earliest head of its class. While the bit is clear, the
+armed copy reloads from the matrix and the bit is set again. A set valid bit
+therefore always means that the armed head is the earliest one, and a time that
+has already fired can never mark a second head. Each port has one 48-bit
+comparator, which checks class 1 and class 0 in alternate cycles, and marks the
+armed head eligible once local time has reached it. Pending heads are all within
+2^44 + 2^40 of local time, and local time moves less than 2^40 per cycle, so
+these compares never meet the wrap.
 
 For each port and class the oldest eligible head of that class goes into the
 offer register. Class 1 wins. A class 0 offer is made only in a cycle whose latest
@@ -305,23 +383,34 @@ once, its offer is idle in the next cycle and the queue's bit goes into the
 pending-dequeue mask.
 
 From a crossing to an offer, we spend one cycle registering local time, up to two
-for the class's turn at the comparator and the compare, and one to select into
-the offer register. That leaves margin inside the 6-cycle bound. When several
-heads of one port fall due together they are marked one at a time, so the bound
-is defined per head while the port keeps taking nothing else.
+for the class's turn at the comparator and the compare, which sets the eligible
+flag, and one to select into the offer register. That leaves margin inside the
+6-cycle bound. When several heads of one port fall due together they are marked
+one at a time, so the bound is defined per head while the port keeps taking
+nothing else.
 
 
 Registers
 =========
 
-Plain registers are decoded in the setup cycle and answered from flops, so they
-complete without a wait state. A stream command goes through the staging
-registers. Its write holds ``pready`` low through the ``e2f`` multiply, the wait
-for a pipeline slot and the token's write-back, and the response carries the row
-for a READ. A qmap write checks the allocation rules in one cycle, updates the
-qmap and owner tables and then waits for ``lookups_settled``. Refusals answer
-with ``pslverr`` and leave their code in the status register.
+Every transfer is decoded in its setup cycle, which decides whether the address
+is mapped and writable and also registers the address. In the access cycle the
+read data is selected from that registered address, which keeps the table
+multiplexers off the APB input paths. A plain register therefore completes
+without a wait state. A stream command goes through the staging registers. Its
+write holds ``pready`` low through the ``e2f`` multiply, the wait for a pipeline
+slot and the token's write-back, and the response carries the row for a READ.
 
+The ``e2f`` multiplier takes one bit of ``burst`` per cycle and keeps the partial
+product in carry-save form, so a step is one full-adder row with no carry chain.
+Two more cycles resolve the carries, the lower half first, and the product is
+ready 26 cycles (``BURST_W + 2``) after the start.
+
+A qmap write checks the allocation rules in one cycle, updates the qmap and owner
+tables and then waits for ``lookups_settled``. The class of a queue is that of
+its last owner. A released queue keeps its class, so frames still in it are
+offered in the class they were queued in. Refusals answer with ``pslverr`` and
+leave their code in the status register.
 
 Sweeper
 =======
@@ -391,35 +480,38 @@ Memories
      - 6 x fakeram7_2048x39, three per bank
      - one access per bank per cycle
    * - link RAM
-     - 1,024 x 48
-     - fakeregfile_128x64
+     - 1,024 x 48 (four 12-bit links a word)
+     - 8 x fakeregfile_128x64
      - 1R1W, four lanes
    * - free lists
-     - 2 x 2,048 x 11
-     - fakeregfile_128x64
-     - 1R1W
+     - 2 x 512 x 44 (four 11-bit indices a word)
+     - 8 x fakeregfile_128x64, four per bank
+     - 1R1W, four lanes
 
-The wrappers pick the macro from the depth and width and tile it, and below
-4,096 bits, or without the macro define, they fall back to a behavioural array.
-The formal sizes therefore run without macros. A stream row holds the configured
+The wrappers pick the macro from the depth and width and tile it. Arrays of
+4,096 bits or less, and every array without the macro define, use a behavioural
+array instead, so the formal sizes run without macros. The other tables (queue
+state, qmap, owners, residence times, stream flags, heads and the FIFOs) are
+flops. A stream row holds the configured
 and enable flags, the group, ``ns_per_bit`` (38 bits), ``burst`` (24), ``e2f``
 (46), ``B`` (48) and the pass and discard counters (32 each). The three data RAM
 macros of a bank give 117 bits, so the 16 epoch bits fit into what would otherwise
 be spare.
 
 
-Changes to the plan
-===================
+Corner cases that shaped the design
+===================================
 
-A second review of the plan led to the changes below.
+Five cases from the design review (SR-1 to SR-5) explain parts of the design
+that might otherwise look more elaborate than needed.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 40 40
 
-   * - Change
-     - Problem
-     - What we do now
+   * - Feature
+     - Case
+     - What the design does
    * - Epoch bits
      - A head that waited more than 4.0 s behind a stalled port had a 48-bit
        difference that made it look pending again.
@@ -447,7 +539,7 @@ A second review of the plan led to the changes below.
        exact value, a small but steady loss of rate for such streams.
      - When ``8 * length == burst`` the term ``L - e2f`` is taken as 0.
 
-A few smaller points were settled on the way. The configured and enable flags
-moved into flops, the credit counter and a 16-entry release FIFO sit in the
-scheduler, and qmap writes wait for the pipeline to drain its old lookups. The
+The configured and enable flags are also kept in flops, the credit counter and a
+16-entry release FIFO sit in the scheduler, and qmap writes wait for the pipeline
+to drain its old lookups. The
 interface specification gives the resulting behaviour in full.

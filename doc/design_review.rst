@@ -1,0 +1,165 @@
+=============
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only the
+requirements and the plan. Each finding came with a failing case, and the plan
+was fixed before design work started. A second review of the plan added the
+cases SR-1 to SR-5. Every row names the test or run that covers it, and every
+named test passes. Tests are selected with ``make test TEST=<name>``.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A queue holds A and B and C is enqueued behind B. If A's install read
+       ``link[B]`` before B had a successor, B's successor is garbage at its
+       dequeue, C is never offered and an index can be handed out twice.
+     - high
+     - The dequeue reads ``link[head]`` and then ``data[link[head]]``. An
+       enqueue meeting a dequeue of the same queue is ordered after it.
+     - ``dr1_single_queue``, ``desc_dr1``
+   * - DR-2
+     - With a backlogged stream on one queue, the next head becomes the earliest
+       pending head while the armed register still holds the passed time of the
+       head before it, so it fires at once.
+     - high
+     - The armed time has a valid bit, cleared on a fire and whenever a head
+       enters ahead of the earliest one. A bound assertion checks that a valid
+       armed head is always the earliest pending head.
+     - ``dr2_backlog``
+   * - DR-3
+     - Class 0 and class 1 heads of one port cross together. The class 0 head is
+       marked first and taken, and the class 1 head waits a frame.
+     - medium
+     - The watch keeps one armed head per class (see SR-4). Equal pending times
+       order class 1 first.
+     - ``class_priority``, ``heads_cross_together``
+   * - DR-4
+     - The customer's example multicast to two ports charges stream 17 once per
+       copy, so frame 2 of port 4 is discarded.
+     - medium
+     - A copy reuses the verdict of the copy that charged the bucket (refined
+       by SR-3).
+     - ``copies``, ``example_multicast``
+   * - DR-5
+     - Streams 17 and 18 share group 57. Forwarding matched on "same stream or
+       same group" hands stream 18 the bucket of stream 17.
+     - high
+     - The bucket and counters forward by stream, the group time by group.
+     - ``back_to_back``, ``same_stream_group``, ``sched_same_group``
+   * - DR-6
+     - A disable and enable, or a rate rewrite, with frames queued refills the
+       bucket and breaks (b, r).
+     - high
+     - Only the first WRITE after reset fills the bucket.
+     - ``rate_rewrite``, ``rate_disable_enable``
+   * - DR-7
+     - After back-pressure all 16 readies rise together and a 16-entry dequeue
+       FIFO overflows, leaking descriptors.
+     - high
+     - A pending-dequeue mask with one bit per queue, served one per cycle.
+     - ``dr7_release_all``
+   * - DR-8
+     - A port stalls for over 2.15 s. Times of its eligible heads no longer
+       order, and a late install reads as a future time.
+     - high
+     - Eligible heads are ordered by marking order. The pending test at install
+       uses the 64-bit time with the wrap count (see SR-2).
+     - ``port_stall_3s``
+   * - DR-9
+     - Three or more heads of one port fall due in one cycle and the third is
+       offered 9 cycles after the crossing.
+     - high
+     - One mark per cycle per port, and the bound is defined per head while its
+       port is ready and takes nothing else.
+     - ``heads_together``, ``heads_cross_together``, proof ``egress_bound_1x4`` (``make formal``)
+   * - DR-10
+     - Stage S5 chained ``L - e2f`` and ``a + D``, two 48-bit adds in one cycle.
+     - medium
+     - ``a - e2f`` is formed in S4, so S5 holds one add on each path.
+     - ``make synth``
+   * - DR-11
+     - With 20 fractional bits a rate of 10 Gb/s cannot be set within 1 ppm.
+     - medium
+     - ``ns_per_bit`` has 24 fractional bits and software rounds up.
+     - ``rate_accuracy``
+   * - DR-12
+     - Offer jitter alone can put a rate measured on offer instants above the
+       configured rate.
+     - medium
+     - The rate is measured on offered eligibility times, and offer instants
+       are checked against the 6-cycle bound.
+     - ``rate_accuracy``, ``precision``
+   * - DR-13
+     - A frame looked up the old qmap entry before a remap and is enqueued after
+       software read occupancy zero and reassigned the queue.
+     - low
+     - A qmap write completes only once every frame that looked up the old
+       entry is queued or released.
+     - ``remap_under_traffic``
+   * - DR-14
+     - An APB read or a sweep after reset reads a stream row that was never
+       written.
+     - low
+     - A configured flag per stream in flops. Sweeps and reads skip rows whose
+       flag is clear.
+     - ``unconfigured_read_random_ram``
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - Only stream 17 is configured, in group 57. The sweeper skips unconfigured
+       streams and so never clamps group 57. After 3 s idle, G looks like a
+       future time and every frame is discarded for about 1.3 s.
+     - high
+     - Every sweep step clamps group ``s mod NUM_GROUPS``, whether stream ``s``
+       is configured or not.
+     - ``group_clamp_unconfigured``
+   * - SR-2
+     - A port is down for 4.2 s with two frames queued at ``t0``. After the
+       first is taken, the second looks 95 ms in the future and is held.
+     - medium
+     - A 16-bit count of local-time wraps is kept with every eligibility time in
+       the data RAM's spare bits, and the pending test uses the 64-bit value.
+     - ``stall_4s_requeue``
+   * - SR-3
+     - The first copy of a frame is unmapped or finds the pool empty. The second
+       copy either inherits that discard or passes without charging the bucket.
+     - medium
+     - A copy reuses a result only when an earlier copy charged the bucket or
+       failed the burst or residence check. Otherwise it runs the full update.
+     - ``copy_chain``
+   * - SR-4
+     - Three class 0 heads and one class 1 head of one port fall due in one
+       cycle. Marking in time order offers a class 0 head first.
+     - medium
+     - One armed head per port and class, with the port's comparator checking
+       the classes in alternate cycles. A class 0 offer needs a failed class 1
+       check in the cycle before.
+     - ``class0_behind_class1``
+   * - SR-5
+     - Frames exactly one burst long lose almost two LSB each at about 10 Gb/s,
+       1.17 ppm below the configured rate in all.
+     - medium
+     - When ``8 * length == burst`` the term ``L - e2f`` is taken as zero.
+     - ``burst_long_rate``

@@ -32,6 +32,7 @@ lint:
 	done
 
 test:
+	python3 -m pytest -q -p no:cacheprovider dv/checkers
 	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(TEST_JOBS) $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
 
 elab:

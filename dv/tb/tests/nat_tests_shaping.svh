@@ -903,6 +903,87 @@ task automatic test_unconfigured_read_random_ram();
       samples[6] == samples[4] ? (samples[4] + 2) % NUM_STREAMS : samples[6], "READ at the end");
 endtask
 
+// A burst of four frames after the bucket has filled leaves on arrival, and only the
+// fifth and sixth wait for the rate. The burst is four frames long, so every frame takes
+// the general bucket rule with e2f, not the burst-long one.
+task automatic test_burst_after_idle();
+  localparam int unsigned Stream = 33;
+  localparam int unsigned Group = 33;
+  localparam int unsigned Length = 700;
+  longint unsigned recovery;
+  longint unsigned start;
+  longint unsigned expected[6];
+  bit [BUFFER_W-1:0] buffers[6];
+
+  // 1 ns per bit: L is 5.6 us a frame and e2f is 22.4 us
+  recovery = 64'(8 * Length) * NS;
+  sched_set(Stream, 1.0, 4 * 8 * Length, Group);
+  group_set(Group, 1000000);
+  qmap(4, 2, 0, queue_of(4, 2, 0));
+  advance_time(MS);
+  start = now_ext - 5 * US;
+  for (int k = 0; k < 6; k++) begin
+    buffers[k] = new_buffer();
+    send(buffers[k], Length, Stream, 2, 4, 1'b0, start + k * 10 * NS);
+    expected[k] = (k < 4) ? start + k * 10 * NS : start + (k - 3) * recovery;
+  end
+  drain(20 * US);
+
+  for (int k = 0; k < 6; k++)
+    shaping_expect_offer($sformatf("frame %0d after idle", k), buffers[k], 4, expected[k]);
+  shaping_expect_counts(Stream, 6, 0);
+  check_stream_counters(Stream);
+  check_global_counters();
+endtask
+
+// RAM activity of the sweeper alone, with every group valid and the block otherwise
+// idle. At the reset interval a sweep is due every 1,024 cycles, far below the select
+// target of every SRAM.
+task automatic test_sweep_idle_ram();
+  localparam int unsigned Window = 100_000;
+  bit [31:0] data;
+  bit error;
+  real fraction;
+  real worst;
+  int unsigned srams;
+
+  apb_read(REG_SWEEP_INTERVAL, data, error);
+  if (data != 32'h400) tb_error($sformatf("SWEEP_INTERVAL reads %h, not its reset value", data));
+  for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+    sched_set(group, 8.0, 8 * 1500, group);
+    group_set(group, 1000000);
+  end
+  qmap(1, 0, 0, queue_of(1, 0, 0));
+  for (int unsigned group = 0; group < NUM_GROUPS; group++)
+    send(new_buffer(), 64, group, 0, 1, 1'b0, now_ext - US);
+  drain(20 * US);
+
+  to_negedge();
+  nat_power_monitor_pkg::start();
+  wait_cycles(Window);
+  to_negedge();
+  nat_power_monitor_pkg::stop();
+
+  worst = 0.0;
+  srams = 0;
+  foreach (nat_power_monitor_pkg::names[i]) begin
+    if (nat_power_monitor_pkg::kinds[i] == nat_power_monitor_pkg::KindGate) continue;
+    if (nat_power_monitor_pkg::weights[i] < nat_power_monitor_pkg::SramMinBits) continue;
+    srams++;
+    fraction = 100.0 * real'(nat_power_monitor_pkg::active_cycles[i]) /
+        real'(nat_power_monitor_pkg::window_cycles);
+    if (fraction > worst) worst = fraction;
+    if (fraction > nat_power_monitor_pkg::SramSelectTarget)
+      tb_error(
+          $sformatf(
+          "idle SRAM %s selected on %0.3f %% of cycles", nat_power_monitor_pkg::names[i], fraction
+          ));
+  end
+  if (srams == 0) tb_error("no SRAM seen by the power monitor");
+  $display("METRIC sweep_idle_sram_select_max %0.3f %% target <= 5", worst);
+  for (int unsigned group = 0; group < NUM_GROUPS; group++) check_stream_counters(group);
+endtask
+
 task automatic run_shaping_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -914,6 +995,8 @@ task automatic run_shaping_test(string name, output bit found);
     "same_stream_group": test_same_stream_group();
     "rate_disable_enable": test_rate_disable_enable();
     "unconfigured_read_random_ram": test_unconfigured_read_random_ram();
+    "burst_after_idle": test_burst_after_idle();
+    "sweep_idle_ram": test_sweep_idle_ram();
     default: found = 1'b0;
   endcase
 endtask
@@ -925,6 +1008,7 @@ function automatic longint unsigned shaping_budget(string name);
     "burst_long_rate": return 2_000_000;
     "group_clamp_unconfigured": return 600_000;
     "unconfigured_read_random_ram": return 1_500_000;
+    "sweep_idle_ram": return 600_000;
     default: return 0;
   endcase
 endfunction

@@ -263,6 +263,35 @@ module nat_desc_tb;
     end
   end
 
+  // Free count of each bank against the descriptors the bank holds. The count steers
+  // the bank choice only, so no port shows it; the check reads it inside the block.
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANK_DEPTH = NUM_DESCRIPTORS / BANKS;
+  localparam int unsigned INDEX_W = $clog2(NUM_DESCRIPTORS);
+  bit bank_check = 1'b0;
+  int unsigned bank_held[BANKS];
+  longint unsigned refill_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (bank_held[bank]) bank_held[bank] = 0;
+    end else if (bank_check) begin
+      // A release counts as free in the cycle it is registered
+      if (dut.release_valid) bank_held[dut.release_index[INDEX_W-1]]--;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (dut.free_count[bank] != BANK_DEPTH - bank_held[bank])
+          fail($sformatf(
+               "bank %0d free count %0d, expected %0d",
+               bank,
+               dut.free_count[bank],
+               BANK_DEPTH - bank_held[bank]
+               ));
+      end
+      if (dut.free_read_in_flight != '0) refill_cycles++;
+      if (dut.incoming_valid) bank_held[dut.allocate_bank]++;
+    end
+  end
+
   // Stimulus helpers
   task automatic step();
     @(posedge clk);
@@ -523,6 +552,28 @@ module nat_desc_tb;
     check_conservation();
   endtask
 
+  // Bank free counts every cycle, with the free lists spilling into RAM and refilling
+  task automatic test_bank_free();
+    bank_check = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      while (outstanding() < NUM_DESCRIPTORS) begin
+        void'(try_enqueue($urandom_range(0, NUM_QUEUES - 1)));
+        accept_random(10);
+        step();
+      end
+      drain(round % 2 == 0 ? 100 : 20);
+      repeat (1000) begin
+        if ($urandom_range(0, 99) < 70) void'(try_enqueue($urandom_range(0, NUM_QUEUES - 1)));
+        accept_random(40);
+        step();
+      end
+      drain(60);
+    end
+    check_conservation();
+    if (refill_cycles == 0) fail("no free-list refill from RAM was ever in flight");
+    bank_check = 1'b0;
+  endtask
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > cycle_budget) begin
@@ -548,6 +599,7 @@ module nat_desc_tb;
       "desc_dr7": test_dr7();
       "desc_pool": test_pool();
       "desc_reset": test_reset();
+      "desc_bank_free": test_bank_free();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (installed_total == 0) fail("no head was ever installed");

@@ -96,6 +96,7 @@ module nat_desc #(
 
   // Serve stage (one dequeue, registered from the arbiter)
   logic serve_valid;
+  logic [NUM_QUEUES-1:0] serve_grant;
   queue_t serve_queue;
   index_t serve_head;
   count_t serve_count;
@@ -120,9 +121,20 @@ module nat_desc #(
   logic read_hold;
 
   assign enqueue_count = queue_count[incoming_queue];
-  assign enqueue_tail = queue_tail[incoming_queue];
-  assign serve_head = queue_head[serve_queue];
-  assign serve_count = queue_count[serve_queue];
+  assign enqueue_tail  = queue_tail[incoming_queue];
+
+  // The grant is held one-hot, so head and count come from and-or muxes and the
+  // index is encoded beside them.
+  always_comb begin
+    serve_queue = '0;
+    serve_head  = '0;
+    serve_count = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      serve_queue = serve_queue | (serve_grant[queue] ? queue_t'(queue) : '0);
+      serve_head  = serve_head | (serve_grant[queue] ? queue_head[queue] : '0);
+      serve_count = serve_count | (serve_grant[queue] ? queue_count[queue] : '0);
+    end
+  end
 
   // Same queue in one cycle: the dequeue goes first, so an enqueue behind a lone
   // accepted head finds the queue empty and is installed directly.
@@ -141,7 +153,7 @@ module nat_desc #(
     logic state_clk;
 
     assign enqueue_hit = incoming_valid && (incoming_queue == queue_t'(queue));
-    assign serve_hit = serve_valid && (serve_queue == queue_t'(queue));
+    assign serve_hit = serve_grant[queue];
     assign fetch_hit = fetch_pop && (fetch_head_queue == queue_t'(queue));
     assign load = enqueue_hit || serve_hit || fetch_hit || !rst_n;
 
@@ -190,14 +202,20 @@ module nat_desc #(
   // Pending dequeues
 
   logic [NUM_QUEUES-1:0] pending;
+  logic [NUM_QUEUES-1:0] pending_flags;
   logic [NUM_QUEUES-1:0] grant;
   logic grant_valid;
-  queue_t grant_queue;
   logic pending_load;
   logic pending_clk;
+  logic grant_load;
+  logic grant_clk;
   logic serve_room;
   logic link_valid;
   logic [FETCH_COUNT_W-1:0] fetch_count;
+
+  // A served flag is cleared a cycle after its grant and masked until then, so the
+  // flag register is loaded from flops only.
+  assign pending = pending_flags & ~serve_grant;
 
   // Pick only while the fetch queue has a place for every dequeue in flight, so the
   // serve stage never stalls.
@@ -213,11 +231,10 @@ module nat_desc #(
       .request(pending),
       .enable(serve_room),
       .grant_valid(grant_valid),
-      .grant_index(grant_queue),
       .grant(grant)
   );
 
-  assign pending_load = grant_valid || (head.accept != '0) || !rst_n;
+  assign pending_load = serve_valid || (head.accept != '0) || !rst_n;
 
   nat_clock_gate #(
       .FLOPS(NUM_QUEUES)
@@ -229,18 +246,29 @@ module nat_desc #(
   );
 
   always_ff @(posedge pending_clk) begin
-    if (!rst_n) pending <= '0;
-    else if (pending_load) pending <= (pending & ~grant) | head.accept;
+    if (!rst_n) pending_flags <= '0;
+    else if (pending_load) pending_flags <= pending | head.accept;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      serve_valid <= 1'b0;
-      serve_queue <= '0;
-    end else begin
-      serve_valid <= grant_valid;
-      if (grant_valid) serve_queue <= grant_queue;
-    end
+    if (!rst_n) serve_valid <= 1'b0;
+    else serve_valid <= grant_valid;
+  end
+
+  assign grant_load = grant_valid || serve_valid || !rst_n;
+
+  nat_clock_gate #(
+      .FLOPS(NUM_QUEUES)
+  ) u_grant_gate (
+      .clk(clk),
+      .enable(grant_load),
+      .force_on(power.gate_force),
+      .gated_clk(grant_clk)
+  );
+
+  always_ff @(posedge grant_clk) begin
+    if (!rst_n) serve_grant <= '0;
+    else if (grant_load) serve_grant <= grant;
   end
 
   assign enqueue.credit_return = serve_valid && rst_n;

@@ -3,8 +3,7 @@
 // masked requests and one over all requests give the lowest request of each and
 // the next mask, so a pick needs no subtract and no compare against a pointer.
 module nat_desc_arbiter #(
-    parameter  int unsigned REQUESTS = 128,
-    localparam int unsigned INDEX_W  = (REQUESTS > 1) ? $clog2(REQUESTS) : 1
+    parameter int unsigned REQUESTS = 128
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,7 +12,6 @@ module nat_desc_arbiter #(
     input  logic [REQUESTS-1:0] request,
     input  logic                enable,
     output logic                grant_valid,
-    output logic [ INDEX_W-1:0] grant_index,
     output logic [REQUESTS-1:0] grant
 );
 
@@ -23,15 +21,6 @@ module nat_desc_arbiter #(
     prefix = bits << 1;
     for (int span = 1; span < REQUESTS; span = span * 2) prefix = prefix | (prefix << span);
     return prefix;
-  endfunction
-
-  function automatic logic [INDEX_W-1:0] encode(input logic [REQUESTS-1:0] one_hot);
-    logic [INDEX_W-1:0] index;
-    index = '0;
-    for (int position = 0; position < REQUESTS; position++) begin
-      if (one_hot[position]) index = index | INDEX_W'(position);
-    end
-    return index;
   endfunction
 
   logic [REQUESTS-1:0] above;
@@ -52,10 +41,9 @@ module nat_desc_arbiter #(
   assign masked_lowest = masked & ~masked_below;
   assign request_lowest = request & ~request_below;
 
-  // Both one-hots are encoded in parallel and picked afterwards
+  // The grant stays one-hot and is encoded after the serve register
   assign grant_valid = enable && request_any;
   assign grant = !grant_valid ? '0 : masked_any ? masked_lowest : request_lowest;
-  assign grant_index = masked_any ? encode(masked_lowest) : encode(request_lowest);
 
   // Next mask: every position above the one granted
   logic mask_clk;

@@ -45,6 +45,7 @@ module nat_sched_ingress
   } entry_t;
 
   entry_t entries[DEPTH];
+  entry_t in_entry;
   entry_t head_entry;
   logic [POINTER_W-1:0] write_pointer;
   logic [POINTER_W-1:0] read_pointer;
@@ -70,6 +71,16 @@ module nat_sched_ingress
     end
   end
 
+  assign in_entry = '{
+          buffer: in_buffer,
+          length: in_length,
+          stream: in_stream,
+          ingress_port: in_ingress_port,
+          egress_port: in_egress_port,
+          class_bit: in_class,
+          arrival_time: in_arrival_time
+      };
+
   // Entries
   nat_clock_gate #(
       .FLOPS(DEPTH * $bits(entry_t))
@@ -82,21 +93,39 @@ module nat_sched_ingress
 
   always_ff @(posedge storage_clk) begin
     if (push) begin
-      entries[write_pointer] <= '{
-          buffer: in_buffer,
-          length: in_length,
-          stream: in_stream,
-          ingress_port: in_ingress_port,
-          egress_port: in_egress_port,
-          class_bit: in_class,
-          arrival_time: in_arrival_time
-      };
+      entries[write_pointer] <= in_entry;
     end
   end
 
-  // Head
+  // Head register, loaded on a pop or on a push into an empty FIFO, so the S0
+  // lookup starts from flops. Its next value never waits on the pop.
+  logic [POINTER_W-1:0] next_pointer;
+  logic head_load;
+  logic head_clk;
+
+  assign next_pointer = read_pointer + 1'b1;
+  assign head_load = pop || (push && count == '0);
+
+  nat_clock_gate #(
+      .FLOPS($bits(entry_t))
+  ) u_head_gate (
+      .clk(clk),
+      .enable(head_load),
+      .force_on(gate_force),
+      .gated_clk(head_clk)
+  );
+
+  always_ff @(posedge head_clk) begin
+    if (head_load) begin
+      if (count <= COUNT_W'(1)) begin
+        head_entry <= in_entry;
+      end else begin
+        head_entry <= entries[next_pointer];
+      end
+    end
+  end
+
   assign head_valid = count != '0;
-  assign head_entry = entries[read_pointer];
   assign head_buffer = head_entry.buffer;
   assign head_length = head_entry.length;
   assign head_stream = head_entry.stream;

@@ -72,28 +72,29 @@ produced it.
 | Release precision, worst head over every test | within 6 cycles | 5 cycles | `make test` (`release_delay_max`) |
 | Long-term rate at 0.1, 1.0, 8.0 and 500/3 ns per bit, 100,000 frames each | never above, at most 1 ppm below | -0.498, 0.000, 0.000 and -0.0002 ppm | `make test TEST=rate_accuracy` |
 | Long-term rate, frames one burst long near 10 Gb/s | never above, at most 1 ppm below | -0.806 ppm | `make test TEST=burst_long_rate` |
-| Flop-cycles with the bank enable active, 10 % load on 200 streams | at most 12 % | 2.09 % | `make test TEST=power_10pct` |
+| Flop-cycles with the bank enable active, 10 % load on 200 streams | at most 12 % | 2.07 % | `make test TEST=power_10pct` |
 | SRAM select, busiest RAM, same load | at most 5 % of cycles | 1.85 % (group RAM), 1.65 % (stream RAM) | `make test TEST=power_10pct` |
 | Eligibility times bit-exact with the model, (b, r) curve of every stream | no mismatch, no excess | none in any test | `make test` |
-| Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +6.8 ps layout estimate, -122 ps plain timing of unbuffered nets | `make synth` |
-| Area and size, full size | | 66,632 um2 (macros 35,878), 230,220 cells, 35,242 flops | `make synth` |
+| Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +12.6 ps layout estimate, -68.1 ps plain timing of unbuffered nets | `make synth` |
+| Area and size, full size | | 66,351 um2 (macros 35,878), 227,308 cells, 35,458 flops | `make synth` |
 | Routed layout at the reduced size (1 port x 2 queues, 32 streams, 8 groups, 128 descriptors) | no negative slack, no DRC, all nets routed | setup +21.0 / +676.4 ps, hold +44.2 / +3.7 ps (slow / fast corner), 0 DRC, 0 unrouted | `make pnr` |
 | Routed netlist equal to the RTL at that size | proved | equivalent | `make pnr` |
 | Bounded proofs at the formal sizes | all pass | 12 of 12, depths 7 to 24 | `make formal` |
-| Line and branch coverage of the RTL | 90 % | 99.3 % of lines, 99.5 % of branches, on 38 of 59 top-level runs | `make coverage` |
+| Line and branch coverage of the RTL | 90 % | 99.3 % of lines, 99.5 % of branches, on 38 of 59 top-level runs of an earlier revision of the RTL | `make coverage` |
 
 The two synthesis slacks bracket the result. The estimate places buffers on
 high-fanout nets as the layout does, while the plain timing leaves 100 and more
-loads on one unbuffered net. The worst plain paths are the round-robin choice of
-the descriptor manager and the ingress FIFO head of the scheduler.
+loads on one unbuffered net. The worst plain paths run from an egress port's
+copy of the install lanes into its age matrix. Results of this synthesis move by
+up to about 150 ps between runs of nearly equal logic.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | Full-size layout not run | The full design is about 230,000 cells; `make pnr` runs a reduced size, as the sign-off rules allow past 40,000 cells. |
-| Plain timing of the full-size netlist misses by 122 ps | The descriptor manager's 128-way round-robin and the scheduler's S0 choice; the layout estimate meets the clock by 6.8 ps. |
-| `make coverage` is not part of CI and has not completed a full run | A Verilator build of the testbench takes about 11 minutes and the long tests run for minutes each, so a full run exceeded 40 minutes on this machine; the figure above covers 38 of 59 runs. |
+| Plain timing of the full-size netlist misses by 68 ps | After two rounds of pipelining, the worst path is the egress age-matrix update from a port's install-lane copy (fan-out over 100 on one net); the layout estimate meets the clock by 12.6 ps. |
+| `make coverage` is not part of CI and has not completed a full run | A Verilator build of the testbench takes about 11 minutes and the long tests run for minutes each, so a full run exceeded 40 minutes on this machine; the figure above covers 38 of 59 runs and predates the last timing changes. |
 | The proofs are bounded | k-induction did not close on any harness; each proof states its depth in `dv/formal/README.rst`. The full top, the registers and the credit path between scheduler and descriptor manager are covered by simulation only. |
 | The watch follows local time only in steps under 2^40 LSB a cycle | The interface specification sets that limit; real time advances by about 2^17 LSB a cycle. |
 | A pending head more than 2^44 + 2^40 LSB ahead of local time at install is offered at once | No eligibility time the scheduler assigns can be that far ahead; the window is the specification's. |

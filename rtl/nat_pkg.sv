@@ -138,15 +138,14 @@ package nat_pkg;
     return (a != b) && time_at_or_before(a, b);
   endfunction
 
-  // a + b + carry_in by a Kogge-Stone carry tree
-  function automatic timestamp_t time_sum(timestamp_t a, timestamp_t b, logic carry_in);
-    timestamp_t propagate_bits;
+  // Carries into every bit of a + b + carry_in, and out of the top, by a
+  // Kogge-Stone tree
+  function automatic logic [TIME_W:0] time_carries(timestamp_t a, timestamp_t b, logic carry_in);
     timestamp_t group_generate;
     timestamp_t group_propagate;
-    propagate_bits = a ^ b;
-    group_generate = a & b;
-    group_generate[0] = group_generate[0] | (propagate_bits[0] & carry_in);
-    group_propagate = propagate_bits;
+    logic [TIME_W:0] carry;
+    group_generate  = a & b;
+    group_propagate = a ^ b;
     for (int unsigned span = 1; span < TIME_W; span = 2 * span) begin
       for (int index = TIME_W - 1; index >= int'(span); index--) begin
         group_generate[index] = group_generate[index]
@@ -154,30 +153,23 @@ package nat_pkg;
         group_propagate[index] = group_propagate[index] & group_propagate[index-span];
       end
     end
-    return propagate_bits ^ {group_generate[TIME_W-2:0], carry_in};
+    carry[0] = carry_in;
+    for (int unsigned index = 0; index < TIME_W; index++) begin
+      carry[index+1] = group_generate[index] | (group_propagate[index] & carry_in);
+    end
+    return carry;
+  endfunction
+
+  // a + b + carry_in
+  function automatic timestamp_t time_sum(timestamp_t a, timestamp_t b, logic carry_in);
+    return a ^ b ^ time_carries(a, b, carry_in) [TIME_W-1:0];
   endfunction
 
   // a - b, with the borrow on top
   function automatic logic [TIME_W:0] time_difference(timestamp_t a, timestamp_t b);
-    timestamp_t propagate_bits;
-    timestamp_t group_generate;
-    timestamp_t group_propagate;
     logic [TIME_W:0] carry;
-    propagate_bits  = a ^ ~b;
-    group_generate  = a & ~b;
-    group_propagate = propagate_bits;
-    for (int unsigned span = 1; span < TIME_W; span = 2 * span) begin
-      for (int index = TIME_W - 1; index >= int'(span); index--) begin
-        group_generate[index] = group_generate[index]
-            | (group_propagate[index] & group_generate[index-span]);
-        group_propagate[index] = group_propagate[index] & group_propagate[index-span];
-      end
-    end
-    carry[0] = 1'b1;
-    for (int unsigned index = 0; index < TIME_W; index++) begin
-      carry[index+1] = group_generate[index] | group_propagate[index];
-    end
-    return {!carry[TIME_W], propagate_bits ^ carry[TIME_W-1:0]};
+    carry = time_carries(a, ~b, 1'b1);
+    return {!carry[TIME_W], a ^ ~b ^ carry[TIME_W-1:0]};
   endfunction
 
   function automatic int unsigned width_of(int unsigned count);

@@ -176,6 +176,51 @@ Egress selection and priority
    * - Heads of shared queues, oldest eligible first
      - ``shared_queues_hol``
      - ``cover_offer_withdrawn``
+   * - Heads of one port meeting within three cycles: an install against
+       another head falling due, an accept or a second install, at every
+       offset from -3 to +3 cycles
+     - ``heads_sweep``, ``heads_random``
+     - offset table of the heads tests
+   * - A head installed one LSB before, at and after its eligibility time,
+       or falling due up to three cycles before or after its install
+     - ``heads_sweep``, ``heads_random``
+     - offset table of the heads tests
+   * - A successor installed while other heads of its port are pending, and
+       multicast copies queued on two ports
+     - ``heads_sweep``, ``heads_random``
+     - counts in the log of the heads tests
+   * - Oldest eligible head on each offer, and both classes of a port never
+       offered together, with class 0 made ready around a class 1 head
+       falling due
+     - ``heads_sweep``, ``heads_random``
+     - order check of the heads tests
+
+The heads tests put sixteen queues of both classes on one port and copy some
+frames to a second port. Each round holds local time still while heads are
+queued, then starts it, sends first frames and raises the readies at planned
+cycles, so that heads fall due, are installed and are taken within a few cycles
+of each other. ``heads_sweep`` moves the restart of local time cycle by cycle
+over a fixed layout, and ``heads_random`` draws the layout, the times and the
+cycles. Both measure the offset of every pair of events of a port and fail
+unless each offset from -3 to +3 was seen, and ``heads_random`` runs extra
+rounds until it has seen them.
+
+Their order check takes the rule of the interface specification, section Queue
+order and egress selection, where the ports can show it. A head is pending at
+install when its eligibility time is after the local time of its install cycle,
+and due when it is at or before the local time of the cycle before. An offer
+must not show a head while another head of its port and class waits that ranks
+first by one of these cases:
+
+* both were pending at install, and the waiting one has the earlier time, or
+  the same time and the lower queue,
+* the waiting one was shown before the other was installed or fell due,
+* the waiting one was due at install, earlier than the other was installed or
+  fell due (or in the same cycle on a lower queue when both were due at
+  install), and was installed at least 6 cycles before.
+
+The last case allows for the release bound, because the specification lets an
+older head appear on the offer after a younger one.
 
 Registers
 =========

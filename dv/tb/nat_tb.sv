@@ -1730,6 +1730,7 @@ module nat_tb;
   `include "tests/nat_tests_shaping.svh"
   `include "tests/nat_tests_egress.svh"
   `include "tests/nat_tests_registers.svh"
+  `include "tests/nat_tests_heads.svh"
 
   // Test selection and end
   task automatic run_selected();
@@ -1756,6 +1757,7 @@ module nat_tb;
         run_shaping_test(test_name, found);
         if (!found) run_egress_test(test_name, found);
         if (!found) run_register_test(test_name, found);
+        if (!found) run_heads_test(test_name, found);
         if (!found) tb_error($sformatf("unknown test %s", test_name));
       end
     endcase
@@ -1772,6 +1774,7 @@ module nat_tb;
         budget = shaping_budget(test_name);
         if (budget == 0) budget = egress_budget(test_name);
         if (budget == 0) budget = register_budget(test_name);
+        if (budget == 0) budget = heads_budget(test_name);
         return (budget != 0) ? budget : 400_000;
       end
     endcase

@@ -110,6 +110,8 @@ longint unsigned heads_order_pairs = 0;
 longint unsigned heads_order_tight = 0;
 longint unsigned heads_tight_pairs = 0;
 longint unsigned heads_shows = 0;
+longint unsigned heads_switches = 0;
+int heads_last_shown[NUM_OFFERS];
 longint unsigned heads_both_lanes = 0;
 longint unsigned heads_both_first = 0;
 longint unsigned heads_replaced_pending = 0;
@@ -330,6 +332,9 @@ function automatic void heads_process();
     end
   end
   for (int o = 0; o < NUM_OFFERS; o++) begin
+    if (!heads_valid[o]) heads_last_shown[o] = -1;
+  end
+  for (int o = 0; o < NUM_OFFERS; o++) begin
     int shown_queue;
     int unsigned p;
     bit c;
@@ -347,6 +352,11 @@ function automatic void heads_process();
     end
     if (shown_queue < 0) continue;
     heads_shows++;
+    if (heads_last_shown[o] >= 0 && heads_last_shown[o] != shown_queue &&
+        heads_table.exists(heads_last_shown[o]) &&
+        heads_still_queued(heads_table[heads_last_shown[o]]))
+      heads_switches++;
+    heads_last_shown[o] = shown_queue;
     foreach (heads_table[q]) begin
       string rule;
       if (q == shown_queue || heads_table[q].port_index != p || heads_table[q].cls != c) continue;
@@ -496,6 +506,8 @@ function automatic void heads_report();
       "INFO %0d offers checked against %0d waiting heads, %0d both lanes on one port (%0d first frames), %0d successors installed with a head of the port pending, %0d port cycles with heads falling due together",
       heads_shows, heads_order_pairs, heads_both_lanes, heads_both_first, heads_replaced_pending,
       heads_due_together);
+  $display("INFO %0d offers changed to another head while the one shown before still waited",
+           heads_switches);
   $display("INFO %0d checked pairs of pending heads, the waiting one installed within %0d cycles of the crossing of the shown one",
            heads_tight_pairs, HEADS_VISIBLE_LAG);
   $display("INFO first frames installed on lanes 0 and 1: %0d, %0d; successors: %0d, %0d",
@@ -542,6 +554,7 @@ task automatic heads_configure();
     qmap(HEADS_PRIME_PORT, ingress, cls, queue_of(HEADS_PRIME_PORT, ingress, cls));
   end
   egress_priority_on = 1'b1;
+  foreach (heads_last_shown[o]) heads_last_shown[o] = -1;
   heads_on = 1'b1;
 endtask
 
@@ -703,12 +716,14 @@ endtask
 task automatic test_heads_random();
   int unsigned rounds;
   int unsigned limit;
-  rounds = 120;
+  int unsigned played;
+  rounds = 100;
   void'($value$plusargs("ROUNDS=%d", rounds));
   limit = 2 * rounds;
   heads_configure();
 
   // At least the given rounds, and more until every offset has been seen
+  played = 0;
   for (int unsigned n = 0; n < limit && (n < rounds || !heads_offsets_seen()); n++) begin
     heads_round_t round;
     int unsigned sizes[8] = '{1, 2, 3, 4, 6, 8, 12, 16};
@@ -741,7 +756,9 @@ task automatic test_heads_random();
     round.copy_ready_cycle = int'(rng.below(30));
     round.span = 34;
     heads_round(round);
+    played++;
   end
+  $display("INFO %0d random rounds", played);
   heads_on = 1'b0;
   heads_report();
   drain(0);

@@ -176,4 +176,131 @@ package nat_pkg;
     return (count > 1) ? $clog2(count) : 1;
   endfunction
 
+  // Scheduler bundles. Their widths follow the build's stream, group, queue
+  // and port counts, so each module takes its types from a class specialized
+  // with its own widths. Lint wants a class in a file of its own name, which
+  // these type-only classes inside the package cannot have.
+
+  // Relay descriptor, as the ingress FIFO holds it
+  /* verilator lint_off DECLFILENAME */
+  virtual class relay_types #(
+      int unsigned STREAM_W = width_of(NUM_STREAMS),
+      int unsigned PORT_W   = width_of(NUM_PORTS)
+  );
+    /* verilator lint_on DECLFILENAME */
+    typedef struct packed {
+      buffer_t buffer;
+      length_t length;
+      logic [STREAM_W-1:0] stream;
+      logic [PORT_W-1:0] ingress_port;
+      logic [PORT_W-1:0] egress_port;
+      logic class_bit;
+      timestamp_t arrival_time;
+    } descriptor_t;
+  endclass
+
+  // Stream rows, commands and stage tokens of the scheduler pipeline
+  /* verilator lint_off DECLFILENAME */
+  virtual class sched_types #(
+      int unsigned QUEUE_W  = width_of(NUM_PORTS * QUEUES_PER_PORT),
+      int unsigned STREAM_W = width_of(NUM_STREAMS),
+      int unsigned GROUP_W  = width_of(NUM_GROUPS)
+  );
+    /* verilator lint_on DECLFILENAME */
+
+    // Stream settings and bucket state, in the bit order of the stream RAM
+    typedef struct packed {
+      counter_t discard;
+      counter_t pass;
+      timestamp_t bucket;
+      e2f_t e2f;
+      burst_t burst;
+      rate_t rate;
+      logic [GROUP_W-1:0] group;
+      logic enable;
+    } stream_row_t;
+
+    // Stream command held while it is in flight
+    typedef struct packed {
+      stream_op_e op;
+      rate_t rate;
+      burst_t burst;
+      e2f_t e2f;
+      logic [GROUP_W-1:0] group;
+      logic enable;
+    } command_t;
+
+    // Token in stage S2
+    typedef struct packed {
+      logic sweep;
+      logic command;
+      logic copy;
+      logic active;
+      logic mapped;
+      logic in_window;
+      logic row_read;
+      logic [STREAM_W-1:0] stream;
+      logic [GROUP_W-1:0] sweep_group;
+      buffer_t buffer;
+      length_t length;
+      timestamp_t arrival;
+      logic [QUEUE_W-1:0] queue_index;
+    } s2_token_t;
+
+    // Token fields carried from S3 to A
+    typedef struct packed {
+      logic sweep;
+      logic command;
+      logic copy;
+      logic active;
+      logic mapped;
+      logic in_window;
+      logic update;
+      logic [STREAM_W-1:0] stream;
+      logic [GROUP_W-1:0] access_group;
+      buffer_t buffer;
+      length_t length;
+      timestamp_t arrival;
+      logic [QUEUE_W-1:0] queue_index;
+    } meta_t;
+
+    // Token in stage A, with the terms that A adds to B and G
+    typedef struct packed {
+      meta_t meta;
+      stream_row_t row;
+      logic burst_ok;
+      timestamp_t recovery;
+      timestamp_t deadline;
+      timestamp_t arrival_less_e2f;
+      timestamp_t difference;
+      timestamp_t double_difference;
+      timestamp_t arrival_difference;
+      logic recovery_short;
+    } sa_token_t;
+
+    // Token in stage W: the writes, pulses and enqueue that B decided
+    typedef struct packed {
+      logic command;
+      logic [STREAM_W-1:0] stream;
+      buffer_t buffer;
+      length_t length;
+      logic [QUEUE_W-1:0] queue_index;
+      timestamp_t eligibility_time;
+      logic enqueue;
+      logic released;
+      logic count_unconfigured;
+      logic count_unmapped;
+      logic count_arrival;
+      logic count_pool;
+      logic row_write;
+      stream_row_t row;
+      logic group_write;
+      logic [GROUP_W-1:0] group_index;
+      timestamp_t group_time;
+      logic flag_write;
+      logic response;
+      logic configured;
+    } sw_token_t;
+  endclass
+
 endpackage

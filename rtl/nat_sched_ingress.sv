@@ -4,49 +4,27 @@ module nat_sched_ingress
 #(
     parameter int unsigned DEPTH = 8,
     parameter int unsigned PORT_W = 3,
-    parameter int unsigned STREAM_W = 10
+    parameter int unsigned STREAM_W = 10,
+    localparam type descriptor_t = relay_types#(STREAM_W, PORT_W)::descriptor_t
 ) (
     input logic clk,
     input logic rst_n,
     input logic gate_force,
 
-    input  logic                      in_valid,
-    output logic                      in_ready,
-    input  buffer_t                   in_buffer,
-    input  length_t                   in_length,
-    input  logic       [STREAM_W-1:0] in_stream,
-    input  logic       [  PORT_W-1:0] in_ingress_port,
-    input  logic       [  PORT_W-1:0] in_egress_port,
-    input  logic                      in_class,
-    input  timestamp_t                in_arrival_time,
+    input  logic        in_valid,
+    output logic        in_ready,
+    input  descriptor_t in_descriptor,
 
-    output logic                      head_valid,
-    input  logic                      head_pop,
-    output buffer_t                   head_buffer,
-    output length_t                   head_length,
-    output logic       [STREAM_W-1:0] head_stream,
-    output logic       [  PORT_W-1:0] head_ingress_port,
-    output logic       [  PORT_W-1:0] head_egress_port,
-    output logic                      head_class,
-    output timestamp_t                head_arrival_time
+    output logic        head_valid,
+    input  logic        head_pop,
+    output descriptor_t head
 );
 
+  localparam int unsigned ENTRY_W = BUFFER_W + LENGTH_W + STREAM_W + 2 * PORT_W + 1 + TIME_W;
   localparam int unsigned POINTER_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  typedef struct packed {
-    buffer_t buffer;
-    length_t length;
-    logic [STREAM_W-1:0] stream;
-    logic [PORT_W-1:0] ingress_port;
-    logic [PORT_W-1:0] egress_port;
-    logic class_bit;
-    timestamp_t arrival_time;
-  } entry_t;
-
-  entry_t entries[DEPTH];
-  entry_t in_entry;
-  entry_t head_entry;
+  descriptor_t entries[DEPTH];
   logic [POINTER_W-1:0] write_pointer;
   logic [POINTER_W-1:0] read_pointer;
   logic [COUNT_W-1:0] count;
@@ -71,19 +49,9 @@ module nat_sched_ingress
     end
   end
 
-  assign in_entry = '{
-          buffer: in_buffer,
-          length: in_length,
-          stream: in_stream,
-          ingress_port: in_ingress_port,
-          egress_port: in_egress_port,
-          class_bit: in_class,
-          arrival_time: in_arrival_time
-      };
-
   // Entries
   nat_clock_gate #(
-      .FLOPS(DEPTH * $bits(entry_t))
+      .FLOPS(DEPTH * ENTRY_W)
   ) u_storage_gate (
       .clk(clk),
       .enable(push),
@@ -93,7 +61,7 @@ module nat_sched_ingress
 
   always_ff @(posedge storage_clk) begin
     if (push) begin
-      entries[write_pointer] <= in_entry;
+      entries[write_pointer] <= in_descriptor;
     end
   end
 
@@ -107,7 +75,7 @@ module nat_sched_ingress
   assign head_load = pop || (push && count == '0);
 
   nat_clock_gate #(
-      .FLOPS($bits(entry_t))
+      .FLOPS(ENTRY_W)
   ) u_head_gate (
       .clk(clk),
       .enable(head_load),
@@ -118,20 +86,13 @@ module nat_sched_ingress
   always_ff @(posedge head_clk) begin
     if (head_load) begin
       if (count <= COUNT_W'(1)) begin
-        head_entry <= in_entry;
+        head <= in_descriptor;
       end else begin
-        head_entry <= entries[next_pointer];
+        head <= entries[next_pointer];
       end
     end
   end
 
   assign head_valid = count != '0;
-  assign head_buffer = head_entry.buffer;
-  assign head_length = head_entry.length;
-  assign head_stream = head_entry.stream;
-  assign head_ingress_port = head_entry.ingress_port;
-  assign head_egress_port = head_entry.egress_port;
-  assign head_class = head_entry.class_bit;
-  assign head_arrival_time = head_entry.arrival_time;
 
 endmodule

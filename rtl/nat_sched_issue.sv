@@ -5,61 +5,38 @@
 // release slot. A token leaves S0 only in every second cycle, so stream RAM
 // reads in S1 and write-backs in W always fall in cycles of opposite parity.
 // Stage S1 reads the stream row and checks the arrival window.
-module nat_sched_issue #(
+module nat_sched_issue
+  import nat_pkg::relay_types;
+  import nat_pkg::sched_types;
+#(
     parameter int unsigned NUM_STREAMS = nat_pkg::NUM_STREAMS,
     parameter int unsigned NUM_GROUPS = nat_pkg::NUM_GROUPS,
     parameter int unsigned PORT_W = 3,
     parameter int unsigned QUEUE_W = 7,
     localparam int unsigned STREAM_W = nat_pkg::width_of(NUM_STREAMS),
-    localparam int unsigned GROUP_W = nat_pkg::width_of(NUM_GROUPS)
+    localparam int unsigned GROUP_W = nat_pkg::width_of(NUM_GROUPS),
+    localparam type descriptor_t = relay_types#(STREAM_W, PORT_W)::descriptor_t,
+    localparam type command_t = sched_types#(QUEUE_W, STREAM_W, GROUP_W)::command_t,
+    localparam type s2_token_t = sched_types#(QUEUE_W, STREAM_W, GROUP_W)::s2_token_t
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                gate_force,
+    input logic clk,
+    input logic rst_n,
+    input logic gate_force,
     input nat_pkg::timestamp_t now,
 
     // Ingress FIFO head
-    input  logic                               head_valid,
-    output logic                               head_pop,
-    input  nat_pkg::buffer_t                   head_buffer,
-    input  nat_pkg::length_t                   head_length,
-    input  logic                [STREAM_W-1:0] head_stream,
-    input  logic                [  PORT_W-1:0] head_ingress_port,
-    input  logic                [  PORT_W-1:0] head_egress_port,
-    input  logic                               head_class,
-    input  nat_pkg::timestamp_t                head_arrival_time,
+    input logic head_valid,
+    output logic head_pop,
+    input descriptor_t head,
 
-    // Queue map
-    output logic [ PORT_W-1:0] qmap_egress,
-    output logic [ PORT_W-1:0] qmap_ingress,
-    output logic               qmap_class,
-    input  logic               qmap_hit,
-    input  logic [QUEUE_W-1:0] qmap_queue,
+    // Queue map, stream command requests and sweeps
+    nat_tables_if.sched tables,
+    nat_stream_cmd_if.sched stream_cmd,
+    nat_sweep_if.sched sweep,
 
-    // Stream command request and the copy held while it is in flight
-    input  logic                               request_valid,
-    output logic                               request_ready,
-    input  nat_pkg::stream_op_e                request_op,
-    input  logic                [STREAM_W-1:0] request_stream,
-    input  nat_pkg::rate_t                     request_rate,
-    input  nat_pkg::burst_t                    request_burst,
-    input  nat_pkg::e2f_t                      request_e2f,
-    input  logic                [ GROUP_W-1:0] request_group,
-    input  logic                               request_enable,
-    input  logic                               command_done,
-    output nat_pkg::stream_op_e                command_op,
-    output nat_pkg::rate_t                     command_rate,
-    output nat_pkg::burst_t                    command_burst,
-    output nat_pkg::e2f_t                      command_e2f,
-    output logic                [ GROUP_W-1:0] command_group,
-    output logic                               command_enable,
-
-    // Sweep request
-    input  logic                sweep_valid,
-    output logic                sweep_ready,
-    input  logic                sweep_urgent,
-    input  logic [STREAM_W-1:0] sweep_stream,
-    input  logic [ GROUP_W-1:0] sweep_group,
+    // Command held while it is in flight
+    input logic command_done,
+    output command_t command,
 
     // Release slots
     input  logic slot_available,
@@ -75,21 +52,9 @@ module nat_sched_issue #(
     output logic                ram_read,
     output logic [STREAM_W-1:0] ram_read_address,
 
-    // Stage S2 token
-    output logic                               s2_valid,
-    output logic                               s2_sweep,
-    output logic                               s2_command,
-    output logic                               s2_copy,
-    output logic                               s2_active,
-    output logic                               s2_mapped,
-    output logic                               s2_in_window,
-    output logic                               s2_row_read,
-    output logic                [STREAM_W-1:0] s2_stream,
-    output logic                [ GROUP_W-1:0] s2_sweep_group,
-    output nat_pkg::buffer_t                   s2_buffer,
-    output nat_pkg::length_t                   s2_length,
-    output nat_pkg::timestamp_t                s2_arrival,
-    output logic                [ QUEUE_W-1:0] s2_queue
+    // Stage S2
+    output logic s2_valid,
+    output s2_token_t s2_token
 );
 
   import nat_pkg::*;
@@ -148,6 +113,19 @@ module nat_sched_issue #(
   timestamp_t window_start;
   logic window_borrow;
   logic [TIME_W-WINDOW_LOW_W-1:0] window_high;
+  logic s2_sweep;
+  logic s2_command;
+  logic s2_copy;
+  logic s2_active;
+  logic s2_mapped;
+  logic s2_in_window;
+  logic s2_row_read;
+  logic [STREAM_W-1:0] s2_stream;
+  logic [GROUP_W-1:0] s2_sweep_group;
+  buffer_t s2_buffer;
+  length_t s2_length;
+  timestamp_t s2_arrival;
+  logic [QUEUE_W-1:0] s2_queue;
   logic s2_window_exempt;
   logic [TIME_W-WINDOW_LOW_W-1:0] s2_window_high;
   logic s2_window_edge;
@@ -159,22 +137,22 @@ module nat_sched_issue #(
     sweep_stream_busy = 1'b0;
     head_stream_exclusive = 1'b0;
     for (int stage = 0; stage < FLIGHT_STAGES; stage++) begin
-      request_stream_busy |= flight_valid[stage] && flight_stream[stage] == request_stream;
-      sweep_stream_busy |= flight_valid[stage] && flight_stream[stage] == sweep_stream;
+      request_stream_busy |= flight_valid[stage] && flight_stream[stage] == stream_cmd.request_stream;
+      sweep_stream_busy |= flight_valid[stage] && flight_stream[stage] == sweep.stream;
       head_stream_exclusive |= flight_valid[stage] && flight_exclusive[stage]
-          && flight_stream[stage] == head_stream;
+          && flight_stream[stage] == head.stream;
     end
   end
 
   // Token choice
-  assign command_go = request_valid && !command_busy && !request_stream_busy;
+  assign command_go = stream_cmd.request_valid && !command_busy && !request_stream_busy;
 
   assign frame_go = head_valid && slot_available && !head_stream_exclusive
-      && !(request_valid && request_stream == head_stream)
-      && !(sweep_valid && sweep_urgent && sweep_stream == head_stream);
+      && !(stream_cmd.request_valid && stream_cmd.request_stream == head.stream)
+      && !(sweep.valid && sweep.urgent && sweep.stream == head.stream);
 
-  assign sweep_go = sweep_valid && !sweep_stream_busy
-      && !(request_valid && request_stream == sweep_stream);
+  assign sweep_go = sweep.valid && !sweep_stream_busy
+      && !(stream_cmd.request_valid && stream_cmd.request_stream == sweep.stream);
 
   // Commands first, then an urgent sweep, then frames, then a waiting sweep
   always_comb begin
@@ -182,35 +160,35 @@ module nat_sched_issue #(
     pick_sweep   = 1'b0;
     pick_frame   = 1'b0;
     if (command_go) pick_command = 1'b1;
-    else if (sweep_go && sweep_urgent) pick_sweep = 1'b1;
+    else if (sweep_go && sweep.urgent) pick_sweep = 1'b1;
     else if (frame_go) pick_frame = 1'b1;
     else if (sweep_go) pick_sweep = 1'b1;
   end
 
   assign advance = rst_n && !issue_phase && (pick_command || pick_sweep || pick_frame);
 
-  assign request_ready = advance & pick_command;
-  assign sweep_ready = advance & pick_sweep;
+  assign stream_cmd.request_ready = advance & pick_command;
+  assign sweep.ready = advance & pick_sweep;
   assign head_pop = advance & pick_frame;
   assign slot_reserve = advance & pick_frame;
 
   always_comb begin
-    if (pick_command) pick_stream = request_stream;
-    else if (pick_sweep) pick_stream = sweep_stream;
-    else pick_stream = head_stream;
+    if (pick_command) pick_stream = stream_cmd.request_stream;
+    else if (pick_sweep) pick_stream = sweep.stream;
+    else pick_stream = head.stream;
   end
 
   assign pick_configured = configured_flags[pick_stream];
   assign pick_enabled = enable_flags[pick_stream];
 
   // Queue map of the FIFO head
-  assign qmap_egress = head_egress_port;
-  assign qmap_ingress = head_ingress_port;
-  assign qmap_class = head_class;
+  assign tables.qmap_egress = head.egress_port;
+  assign tables.qmap_ingress = head.ingress_port;
+  assign tables.qmap_class = head.class_bit;
 
   // Multicast copy: same stream, buffer and arrival as the last frame taken
-  assign pick_copy = last_valid && last_stream == head_stream && last_buffer == head_buffer
-      && last_arrival == head_arrival_time;
+  assign pick_copy = last_valid && last_stream == head.stream && last_buffer == head.buffer
+      && last_arrival == head.arrival_time;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -222,9 +200,9 @@ module nat_sched_issue #(
 
   always_ff @(posedge s1_clk) begin
     if (head_pop) begin
-      last_stream  <= head_stream;
-      last_buffer  <= head_buffer;
-      last_arrival <= head_arrival_time;
+      last_stream  <= head.stream;
+      last_buffer  <= head.buffer;
+      last_arrival <= head.arrival_time;
     end
   end
 
@@ -235,7 +213,7 @@ module nat_sched_issue #(
       command_busy <= 1'b0;
     end else begin
       issue_phase <= !issue_phase;
-      if (request_ready) command_busy <= 1'b1;
+      if (stream_cmd.request_ready) command_busy <= 1'b1;
       else if (command_done) command_busy <= 1'b0;
     end
   end
@@ -244,19 +222,19 @@ module nat_sched_issue #(
       .FLOPS(RATE_W + BURST_W + E2F_W + GROUP_W + 3)
   ) u_hold_gate (
       .clk(clk),
-      .enable(request_ready),
+      .enable(stream_cmd.request_ready),
       .force_on(gate_force),
       .gated_clk(hold_clk)
   );
 
   always_ff @(posedge hold_clk) begin
-    if (request_ready) begin
-      command_op <= request_op;
-      command_rate <= request_rate;
-      command_burst <= request_burst;
-      command_e2f <= request_e2f;
-      command_group <= request_group;
-      command_enable <= request_enable;
+    if (stream_cmd.request_ready) begin
+      command.op <= stream_cmd.request_op;
+      command.rate <= stream_cmd.request_rate;
+      command.burst <= stream_cmd.request_burst;
+      command.e2f <= stream_cmd.request_e2f;
+      command.group <= stream_cmd.request_group;
+      command.enable <= stream_cmd.request_enable;
     end
   end
 
@@ -320,13 +298,13 @@ module nat_sched_issue #(
       s1_command <= pick_command;
       s1_copy <= pick_frame & pick_copy;
       s1_active <= pick_configured & (pick_enabled | !pick_frame);
-      s1_mapped <= qmap_hit | !pick_frame;
+      s1_mapped <= tables.qmap_hit | !pick_frame;
       s1_stream <= pick_stream;
-      s1_sweep_group <= sweep_group;
-      s1_buffer <= head_buffer;
-      s1_length <= pick_frame ? head_length : '0;
-      s1_arrival <= head_arrival_time;
-      s1_queue <= qmap_queue;
+      s1_sweep_group <= sweep.group;
+      s1_buffer <= head.buffer;
+      s1_length <= pick_frame ? head.length : '0;
+      s1_arrival <= head.arrival_time;
+      s1_queue <= tables.qmap_queue;
     end
   end
 
@@ -383,5 +361,23 @@ module nat_sched_issue #(
   // Distance at most 2^40
   assign s2_in_window = s2_window_exempt || (s2_window_high == '0)
       || ((s2_window_high == 1) && s2_window_edge);
+
+  always_comb begin
+    s2_token = '{
+        sweep: s2_sweep,
+        command: s2_command,
+        copy: s2_copy,
+        active: s2_active,
+        mapped: s2_mapped,
+        in_window: s2_in_window,
+        row_read: s2_row_read,
+        stream: s2_stream,
+        sweep_group: s2_sweep_group,
+        buffer: s2_buffer,
+        length: s2_length,
+        arrival: s2_arrival,
+        queue_index: s2_queue
+    };
+  end
 
 endmodule

@@ -6,50 +6,30 @@
 // differences that stage A adds to B and G. A write-back in S2 or S4 of an
 // older token of the same stream replaces the bucket time and counters read
 // from the RAM. Write-backs fall only in those two cycles of this span.
-module nat_sched_prepare #(
+module nat_sched_prepare
+  import nat_pkg::sched_types;
+#(
     parameter int unsigned NUM_STREAMS = nat_pkg::NUM_STREAMS,
     parameter int unsigned NUM_GROUPS = nat_pkg::NUM_GROUPS,
     parameter int unsigned QUEUE_W = 7,
     localparam int unsigned STREAM_W = nat_pkg::width_of(NUM_STREAMS),
-    localparam int unsigned GROUP_W = nat_pkg::width_of(NUM_GROUPS)
+    localparam int unsigned GROUP_W = nat_pkg::width_of(NUM_GROUPS),
+    localparam type stream_row_t = sched_types#(QUEUE_W, STREAM_W, GROUP_W)::stream_row_t,
+    localparam type command_t = sched_types#(QUEUE_W, STREAM_W, GROUP_W)::command_t,
+    localparam type s2_token_t = sched_types#(QUEUE_W, STREAM_W, GROUP_W)::s2_token_t,
+    localparam type sa_token_t = sched_types#(QUEUE_W, STREAM_W, GROUP_W)::sa_token_t
 ) (
     input logic clk,
     input logic rst_n,
     input logic gate_force,
 
-    // Stage S2 token
-    input logic                               s2_valid,
-    input logic                               s2_sweep,
-    input logic                               s2_command,
-    input logic                               s2_copy,
-    input logic                               s2_active,
-    input logic                               s2_mapped,
-    input logic                               s2_in_window,
-    input logic                               s2_row_read,
-    input logic                [STREAM_W-1:0] s2_stream,
-    input logic                [ GROUP_W-1:0] s2_sweep_group,
-    input nat_pkg::buffer_t                   s2_buffer,
-    input nat_pkg::length_t                   s2_length,
-    input nat_pkg::timestamp_t                s2_arrival,
-    input logic                [ QUEUE_W-1:0] s2_queue,
-
-    // Stream row read in S1
-    input logic                              ram_enable,
-    input logic                [GROUP_W-1:0] ram_group,
-    input nat_pkg::rate_t                    ram_rate,
-    input nat_pkg::burst_t                   ram_burst,
-    input nat_pkg::e2f_t                     ram_e2f,
-    input nat_pkg::timestamp_t               ram_bucket,
-    input nat_pkg::counter_t                 ram_pass,
-    input nat_pkg::counter_t                 ram_discard,
+    // Stage S2 token and the stream row read in S1
+    input logic s2_valid,
+    input s2_token_t s2_token,
+    input stream_row_t ram_row,
 
     // Command in flight
-    input nat_pkg::stream_op_e               command_op,
-    input nat_pkg::rate_t                    command_rate,
-    input nat_pkg::burst_t                   command_burst,
-    input nat_pkg::e2f_t                     command_e2f,
-    input logic                [GROUP_W-1:0] command_group,
-    input logic                              command_enable,
+    input command_t command,
 
     // Row write-back in this cycle
     input logic                               snoop_write,
@@ -59,97 +39,33 @@ module nat_sched_prepare #(
     input nat_pkg::counter_t                  snoop_discard,
 
     // Residence time lookup and group read, stage S3
-    output logic          [GROUP_W-1:0] mrt_group,
-    input  nat_pkg::mrt_t               mrt_value,
-    output logic                        group_read,
-    output logic          [GROUP_W-1:0] group_read_index,
+    nat_tables_if.sched tables,
+    nat_group_if.sched  group,
 
     // Row of a READ command, valid in S2
-    output logic                              read_response_load,
-    output logic                              row_enable,
-    output logic                [GROUP_W-1:0] row_group,
-    output nat_pkg::rate_t                    row_rate,
-    output nat_pkg::burst_t                   row_burst,
-    output nat_pkg::e2f_t                     row_e2f,
-    output nat_pkg::timestamp_t               row_bucket,
-    output nat_pkg::counter_t                 row_pass,
-    output nat_pkg::counter_t                 row_discard,
+    output logic read_response_load,
+    output stream_row_t read_row,
 
     // Stage A token
-    output logic                               sa_valid,
-    output logic                               sa_sweep,
-    output logic                               sa_command,
-    output logic                               sa_copy,
-    output logic                               sa_active,
-    output logic                               sa_mapped,
-    output logic                               sa_in_window,
-    output logic                               sa_update,
-    output logic                [STREAM_W-1:0] sa_stream,
-    output logic                [STREAM_W-1:0] sa_stream_next,
-    output logic                [ GROUP_W-1:0] sa_access_group,
-    output nat_pkg::buffer_t                   sa_buffer,
-    output nat_pkg::length_t                   sa_length,
-    output nat_pkg::timestamp_t                sa_arrival,
-    output logic                [ QUEUE_W-1:0] sa_queue,
-    output logic                               sa_enable,
-    output logic                [ GROUP_W-1:0] sa_group,
-    output nat_pkg::rate_t                     sa_rate,
-    output nat_pkg::burst_t                    sa_burst,
-    output nat_pkg::e2f_t                      sa_e2f,
-    output nat_pkg::timestamp_t                sa_bucket,
-    output nat_pkg::counter_t                  sa_pass,
-    output nat_pkg::counter_t                  sa_discard,
-    output logic                               sa_burst_ok,
-    output nat_pkg::timestamp_t                sa_recovery,
-    output nat_pkg::timestamp_t                sa_deadline,
-    output nat_pkg::timestamp_t                sa_arrival_less_e2f,
-    output nat_pkg::timestamp_t                sa_difference,
-    output nat_pkg::timestamp_t                sa_double_difference,
-    output nat_pkg::timestamp_t                sa_arrival_difference,
-    output logic                               sa_recovery_short
+    output logic sa_valid,
+    output logic [STREAM_W-1:0] sa_stream_next,
+    output sa_token_t sa_token
 );
 
   import nat_pkg::*;
 
+  typedef sched_types#(QUEUE_W, STREAM_W, GROUP_W)::meta_t meta_t;
 
   localparam int unsigned META_W = STREAM_W + GROUP_W + BUFFER_W + LENGTH_W + TIME_W + QUEUE_W + 8;
   localparam int unsigned ROW_W = 1 + GROUP_W + RATE_W + BURST_W + E2F_W + TIME_W + 2 * COUNTER_W;
 
-  // Token fields carried from S3 to A
-  typedef struct packed {
-    logic sweep;
-    logic command;
-    logic copy;
-    logic active;
-    logic mapped;
-    logic in_window;
-    logic update;
-    logic [STREAM_W-1:0] stream;
-    logic [GROUP_W-1:0] access_group;
-    buffer_t buffer;
-    length_t length;
-    timestamp_t arrival;
-    logic [QUEUE_W-1:0] queue_index;
-  } meta_t;
-
-  typedef struct packed {
-    logic enable;
-    logic [GROUP_W-1:0] group;
-    rate_t rate;
-    burst_t burst;
-    e2f_t e2f;
-    timestamp_t bucket;
-    counter_t pass;
-    counter_t discard;
-  } row_t;
-
   meta_t s2_meta;
-  row_t s2_row;
+  stream_row_t s2_row;
   logic s2_hit;
 
   logic s3_valid;
   meta_t s3_meta;
-  row_t s3_row;
+  stream_row_t s3_row;
   logic s3_clk;
   logic [LENGTH_W+2:0] s3_bits;
   logic s3_burst_ok;
@@ -157,7 +73,7 @@ module nat_sched_prepare #(
 
   logic s4_valid;
   meta_t s4_meta;
-  row_t s4_row;
+  stream_row_t s4_row;
   mrt_t s4_mrt;
   logic s4_burst_ok;
   logic s4_burst_exact;
@@ -169,7 +85,7 @@ module nat_sched_prepare #(
 
   logic s5_valid;
   meta_t s5_meta;
-  row_t s5_row;
+  stream_row_t s5_row;
   logic s5_burst_ok;
   logic s5_burst_exact;
   timestamp_t s5_recovery;
@@ -180,43 +96,25 @@ module nat_sched_prepare #(
   timestamp_t s5_double_difference;
   timestamp_t s5_arrival_difference;
 
-  meta_t sa_meta;
-  row_t sa_row;
   logic sa_clk;
 
   // Stage S2: row merge and forwarding
-  assign row_enable = s2_row_read & ram_enable;
-  assign row_group = s2_row_read ? ram_group : '0;
-  assign row_rate = s2_row_read ? ram_rate : '0;
-  assign row_burst = s2_row_read ? ram_burst : '0;
-  assign row_e2f = s2_row_read ? ram_e2f : '0;
-  assign row_bucket = s2_row_read ? ram_bucket : '0;
-  assign row_pass = s2_row_read ? ram_pass : '0;
-  assign row_discard = s2_row_read ? ram_discard : '0;
+  assign read_row = s2_token.row_read ? ram_row : '0;
 
-  assign read_response_load = s2_valid & s2_command & (command_op == STREAM_OP_READ);
+  assign read_response_load = s2_valid & s2_token.command & (command.op == STREAM_OP_READ);
 
-  assign s2_hit = snoop_write && snoop_stream == s2_stream;
+  assign s2_hit = snoop_write && snoop_stream == s2_token.stream;
 
   always_comb begin
-    s2_row = '{
-        enable: row_enable,
-        group: row_group,
-        rate: row_rate,
-        burst: row_burst,
-        e2f: row_e2f,
-        bucket: row_bucket,
-        pass: row_pass,
-        discard: row_discard
-    };
-    if (s2_command) begin
-      unique case (command_op)
+    s2_row = read_row;
+    if (s2_token.command) begin
+      unique case (command.op)
         STREAM_OP_WRITE: begin
-          s2_row.enable = command_enable;
-          s2_row.group = command_group;
-          s2_row.rate = command_rate;
-          s2_row.burst = command_burst;
-          s2_row.e2f = command_e2f;
+          s2_row.enable = command.enable;
+          s2_row.group = command.group;
+          s2_row.rate = command.rate;
+          s2_row.burst = command.burst;
+          s2_row.e2f = command.e2f;
         end
         STREAM_OP_ENABLE: s2_row.enable = 1'b1;
         STREAM_OP_DISABLE: s2_row.enable = 1'b0;
@@ -232,19 +130,29 @@ module nat_sched_prepare #(
 
   always_comb begin
     s2_meta = '{
-        sweep: s2_sweep,
-        command: s2_command,
-        copy: s2_copy,
-        active: s2_active,
-        mapped: s2_mapped,
-        in_window: s2_in_window,
-        update: !s2_sweep && !s2_command && s2_active && s2_mapped && s2_in_window,
-        stream: s2_stream,
-        access_group: s2_sweep ? s2_sweep_group : s2_row.group,
-        buffer: s2_buffer,
-        length: s2_length,
-        arrival: s2_arrival,
-        queue_index: s2_queue
+        sweep: s2_token.sweep,
+        command: s2_token.command,
+        copy: s2_token.copy,
+        active: s2_token.active,
+        mapped: s2_token.mapped,
+        in_window: s2_token.in_window,
+        update:
+        !
+        s2_token.sweep
+        && !
+        s2_token.command
+        &&
+        s2_token.active
+        &&
+        s2_token.mapped
+        &&
+        s2_token.in_window,
+        stream: s2_token.stream,
+        access_group: s2_token.sweep ? s2_token.sweep_group : s2_row.group,
+        buffer: s2_token.buffer,
+        length: s2_token.length,
+        arrival: s2_token.arrival,
+        queue_index: s2_token.queue_index
     };
   end
 
@@ -279,9 +187,9 @@ module nat_sched_prepare #(
     end
   end
 
-  assign group_read = s3_valid & (s3_meta.update | s3_meta.sweep);
-  assign group_read_index = s3_meta.access_group;
-  assign mrt_group = s3_row.group;
+  assign group.read_valid = s3_valid & (s3_meta.update | s3_meta.sweep);
+  assign group.read_group = s3_meta.access_group;
+  assign tables.mrt_group = s3_row.group;
 
   nat_sched_multiply u_multiply (
       .clk(clk),
@@ -310,7 +218,7 @@ module nat_sched_prepare #(
     if (s3_valid) begin
       s4_meta <= s3_meta;
       s4_row <= s3_row;
-      s4_mrt <= mrt_value;
+      s4_mrt <= tables.mrt_value;
       s4_burst_ok <= s3_burst_ok | !s3_meta.update;
       s4_burst_exact <= s3_burst_exact & s3_meta.update;
     end
@@ -373,40 +281,19 @@ module nat_sched_prepare #(
 
   always_ff @(posedge sa_clk) begin
     if (s5_valid) begin
-      sa_meta <= s5_meta;
-      sa_row <= s5_row;
-      sa_burst_ok <= s5_burst_ok;
-      sa_recovery <= s5_recovery;
-      sa_deadline <= s5_deadline;
-      sa_arrival_less_e2f <= s5_arrival_less_e2f;
-      sa_difference <= s5_difference;
-      sa_double_difference <= s5_double_difference;
-      sa_arrival_difference <= s5_arrival_difference;
-      sa_recovery_short <= s5_difference[TIME_W-1];
+      sa_token.meta <= s5_meta;
+      sa_token.row <= s5_row;
+      sa_token.burst_ok <= s5_burst_ok;
+      sa_token.recovery <= s5_recovery;
+      sa_token.deadline <= s5_deadline;
+      sa_token.arrival_less_e2f <= s5_arrival_less_e2f;
+      sa_token.difference <= s5_difference;
+      sa_token.double_difference <= s5_double_difference;
+      sa_token.arrival_difference <= s5_arrival_difference;
+      sa_token.recovery_short <= s5_difference[TIME_W-1];
     end
   end
 
-  assign sa_sweep = sa_meta.sweep;
-  assign sa_command = sa_meta.command;
-  assign sa_copy = sa_meta.copy;
-  assign sa_active = sa_meta.active;
-  assign sa_mapped = sa_meta.mapped;
-  assign sa_in_window = sa_meta.in_window;
-  assign sa_update = sa_meta.update;
-  assign sa_stream = sa_meta.stream;
-  assign sa_stream_next = s5_valid ? s5_meta.stream : sa_meta.stream;
-  assign sa_access_group = sa_meta.access_group;
-  assign sa_buffer = sa_meta.buffer;
-  assign sa_length = sa_meta.length;
-  assign sa_arrival = sa_meta.arrival;
-  assign sa_queue = sa_meta.queue_index;
-  assign sa_enable = sa_row.enable;
-  assign sa_group = sa_row.group;
-  assign sa_rate = sa_row.rate;
-  assign sa_burst = sa_row.burst;
-  assign sa_e2f = sa_row.e2f;
-  assign sa_bucket = sa_row.bucket;
-  assign sa_pass = sa_row.pass;
-  assign sa_discard = sa_row.discard;
+  assign sa_stream_next = s5_valid ? s5_meta.stream : sa_token.meta.stream;
 
 endmodule

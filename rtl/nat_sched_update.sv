@@ -6,99 +6,46 @@
 // picks E as the modular maximum of max(a, G) and S, applies the burst,
 // residence and descriptor credit checks and loads the write-back registers.
 // Multicast copies that follow a resolved copy reuse its E and verdict.
-module nat_sched_update #(
+module nat_sched_update
+  import nat_pkg::sched_types;
+#(
     parameter int unsigned NUM_STREAMS = nat_pkg::NUM_STREAMS,
     parameter int unsigned NUM_GROUPS = nat_pkg::NUM_GROUPS,
     parameter int unsigned NUM_DESCRIPTORS = nat_pkg::NUM_DESCRIPTORS,
     parameter int unsigned QUEUE_W = 7,
     localparam int unsigned STREAM_W = nat_pkg::width_of(NUM_STREAMS),
     localparam int unsigned GROUP_W = nat_pkg::width_of(NUM_GROUPS),
-    localparam int unsigned COUNT_W = $clog2(NUM_DESCRIPTORS + 1)
+    localparam int unsigned COUNT_W = $clog2(NUM_DESCRIPTORS + 1),
+    localparam type sa_token_t = sched_types#(QUEUE_W, STREAM_W, GROUP_W)::sa_token_t,
+    localparam type sw_token_t = sched_types#(QUEUE_W, STREAM_W, GROUP_W)::sw_token_t
 ) (
     input logic clk,
     input logic rst_n,
     input logic gate_force,
 
     // Stage A token
-    input logic                               sa_valid,
-    input logic                               sa_sweep,
-    input logic                               sa_command,
-    input logic                               sa_copy,
-    input logic                               sa_active,
-    input logic                               sa_mapped,
-    input logic                               sa_in_window,
-    input logic                               sa_update,
-    input logic                [STREAM_W-1:0] sa_stream,
-    input logic                [STREAM_W-1:0] sa_stream_next,
-    input logic                [ GROUP_W-1:0] sa_access_group,
-    input nat_pkg::buffer_t                   sa_buffer,
-    input nat_pkg::length_t                   sa_length,
-    input nat_pkg::timestamp_t                sa_arrival,
-    input logic                [ QUEUE_W-1:0] sa_queue,
-    input logic                               sa_enable,
-    input logic                [ GROUP_W-1:0] sa_group,
-    input nat_pkg::rate_t                     sa_rate,
-    input nat_pkg::burst_t                    sa_burst,
-    input nat_pkg::e2f_t                      sa_e2f,
-    input nat_pkg::timestamp_t                sa_bucket,
-    input nat_pkg::counter_t                  sa_pass,
-    input nat_pkg::counter_t                  sa_discard,
-    input logic                               sa_burst_ok,
-    input nat_pkg::timestamp_t                sa_recovery,
-    input nat_pkg::timestamp_t                sa_deadline,
-    input nat_pkg::timestamp_t                sa_arrival_less_e2f,
-    input nat_pkg::timestamp_t                sa_difference,
-    input nat_pkg::timestamp_t                sa_double_difference,
-    input nat_pkg::timestamp_t                sa_arrival_difference,
-    input logic                               sa_recovery_short,
+    input logic sa_valid,
+    input logic [STREAM_W-1:0] sa_stream_next,
+    input sa_token_t sa_token,
 
-    // Group time in stage A
-    input  nat_pkg::timestamp_t group_time,
-    input  logic                group_valid,
-    output nat_pkg::timestamp_t group_deadline,
-    input  logic                group_in_time,
+    // Group time and residence check in stage A, group index ahead of W
+    nat_group_if.sched group,
 
     // Command in flight
     input nat_pkg::stream_op_e command_op,
 
     // Descriptor credit
-    input  logic               credit_return,
+    nat_enqueue_if.sched enqueue,
     output logic [COUNT_W-1:0] credit_count,
 
-    // Write-back registers, stage W
-    output logic                               sw_valid,
-    output logic                               sw_command,
-    output logic                [STREAM_W-1:0] sw_stream,
-    output nat_pkg::buffer_t                   sw_buffer,
-    output nat_pkg::length_t                   sw_length,
-    output logic                [ QUEUE_W-1:0] sw_queue,
-    output nat_pkg::timestamp_t                sw_time,
-    output logic                               sw_enqueue,
-    output logic                               sw_release,
-    output logic                               sw_count_unconfigured,
-    output logic                               sw_count_unmapped,
-    output logic                               sw_count_arrival,
-    output logic                               sw_count_pool,
-    output logic                               sw_row_write,
-    output logic                               sw_enable,
-    output logic                [ GROUP_W-1:0] sw_group,
-    output nat_pkg::rate_t                     sw_rate,
-    output nat_pkg::burst_t                    sw_burst,
-    output nat_pkg::e2f_t                      sw_e2f,
-    output nat_pkg::timestamp_t                sw_bucket,
-    output nat_pkg::counter_t                  sw_pass,
-    output nat_pkg::counter_t                  sw_discard,
-    output logic                               sw_group_write,
-    output logic                [ GROUP_W-1:0] sw_group_index,
-    output logic                [ GROUP_W-1:0] sw_group_index_next,
-    output nat_pkg::timestamp_t                sw_group_time,
-    output logic                               sw_flag_write,
-    output logic                               sw_response,
-    output logic                               sw_configured
+    // Stage W token
+    output logic sw_valid,
+    output sw_token_t sw_token
 );
 
   import nat_pkg::*;
 
+  typedef sched_types#(QUEUE_W, STREAM_W, GROUP_W)::stream_row_t stream_row_t;
 
   logic sa_hit;
   timestamp_t sa_bucket_now;
@@ -120,14 +67,7 @@ module nat_sched_update #(
   buffer_t sb_buffer;
   length_t sb_length;
   logic [QUEUE_W-1:0] sb_queue;
-  logic sb_enable;
-  logic [GROUP_W-1:0] sb_group;
-  rate_t sb_rate;
-  burst_t sb_burst;
-  e2f_t sb_e2f;
-  timestamp_t sb_bucket;
-  counter_t sb_pass;
-  counter_t sb_discard;
+  stream_row_t sb_row;
   counter_t sb_pass_next;
   counter_t sb_discard_next;
   logic sb_burst_ok;
@@ -185,14 +125,14 @@ module nat_sched_update #(
     end
   end
 
-  assign sa_bucket_now = sa_hit ? sw_bucket : sa_bucket;
-  assign sa_pass_now = sa_hit ? sw_pass : sa_pass;
-  assign sa_discard_now = sa_hit ? sw_discard : sa_discard;
+  assign sa_bucket_now = sa_hit ? sw_token.row.bucket : sa_token.row.bucket;
+  assign sa_pass_now = sa_hit ? sw_token.row.pass : sa_token.row.pass;
+  assign sa_discard_now = sa_hit ? sw_token.row.discard : sa_token.row.discard;
 
   // max(a, G), the group left out for sweeps and invalid groups
-  assign group_deadline = sa_deadline;
-  assign sa_arrival_first = time_at_or_before(sa_arrival, group_time);
-  assign sa_group_max = group_valid & sa_arrival_first;
+  assign group.deadline = sa_token.deadline;
+  assign sa_arrival_first = time_at_or_before(sa_token.meta.arrival, group.time_value);
+  assign sa_group_max = group.time_valid & sa_arrival_first;
 
   nat_clock_gate #(
       .FLOPS(2 * STREAM_W + 2 * GROUP_W + BUFFER_W + LENGTH_W + QUEUE_W + RATE_W + BURST_W + E2F_W
@@ -214,42 +154,43 @@ module nat_sched_update #(
 
   always_ff @(posedge sb_clk) begin
     if (sa_valid) begin
-      sb_sweep <= sa_sweep;
-      sb_command <= sa_command;
-      sb_copy <= sa_copy;
-      sb_active <= sa_active;
-      sb_mapped <= sa_mapped;
-      sb_in_window <= sa_in_window;
-      sb_update <= sa_update;
-      sb_stream <= sa_stream;
-      sb_access_group <= sa_access_group;
-      sb_buffer <= sa_buffer;
-      sb_length <= sa_length;
-      sb_queue <= sa_queue;
-      sb_enable <= sa_enable;
-      sb_group <= sa_group;
-      sb_rate <= sa_rate;
-      sb_burst <= sa_burst;
-      sb_e2f <= sa_e2f;
-      sb_bucket <= sa_bucket_now;
-      sb_pass <= sa_pass_now;
-      sb_discard <= sa_discard_now;
+      sb_sweep <= sa_token.meta.sweep;
+      sb_command <= sa_token.meta.command;
+      sb_copy <= sa_token.meta.copy;
+      sb_active <= sa_token.meta.active;
+      sb_mapped <= sa_token.meta.mapped;
+      sb_in_window <= sa_token.meta.in_window;
+      sb_update <= sa_token.meta.update;
+      sb_stream <= sa_token.meta.stream;
+      sb_access_group <= sa_token.meta.access_group;
+      sb_buffer <= sa_token.meta.buffer;
+      sb_length <= sa_token.meta.length;
+      sb_queue <= sa_token.meta.queue_index;
+      sb_row.enable <= sa_token.row.enable;
+      sb_row.group <= sa_token.row.group;
+      sb_row.rate <= sa_token.row.rate;
+      sb_row.burst <= sa_token.row.burst;
+      sb_row.e2f <= sa_token.row.e2f;
+      sb_row.bucket <= sa_bucket_now;
+      sb_row.pass <= sa_pass_now;
+      sb_row.discard <= sa_discard_now;
       sb_pass_next <= sa_pass_now + 1'b1;
       sb_discard_next <= sa_discard_now + 1'b1;
-      sb_burst_ok <= sa_burst_ok;
-      sb_group_ok <= group_in_time;
-      sb_group_valid <= group_valid;
-      sb_group_max <= sa_group_max & !sa_sweep;
-      sb_deadline <= sa_deadline;
-      sb_arrival_less_e2f <= sa_arrival_less_e2f;
-      sb_start <= time_sum(sa_bucket_now, sa_recovery, 1'b0);
-      sb_full <= time_sum(sa_bucket_now, TIME_W'(sa_e2f), 1'b0);
-      sb_start_double <= time_sum(sa_bucket_now, sa_double_difference, 1'b0);
-      sb_group_difference <= time_sum(group_time, sa_difference, 1'b0);
-      sb_arrival_difference <= sa_arrival_difference;
-      sb_earliest <= (sa_group_max & !sa_sweep) ? group_time : sa_arrival;
-      sb_sweep_group_time <= sa_group_max ? group_time : sa_arrival;
-      sb_recovery_short <= sa_recovery_short;
+      sb_burst_ok <= sa_token.burst_ok;
+      sb_group_ok <= group.in_time;
+      sb_group_valid <= group.time_valid;
+      sb_group_max <= sa_group_max & !sa_token.meta.sweep;
+      sb_deadline <= sa_token.deadline;
+      sb_arrival_less_e2f <= sa_token.arrival_less_e2f;
+      sb_start <= time_sum(sa_bucket_now, sa_token.recovery, 1'b0);
+      sb_full <= time_sum(sa_bucket_now, TIME_W'(sa_token.row.e2f), 1'b0);
+      sb_start_double <= time_sum(sa_bucket_now, sa_token.double_difference, 1'b0);
+      sb_group_difference <= time_sum(group.time_value, sa_token.difference, 1'b0);
+      sb_arrival_difference <= sa_token.arrival_difference;
+      sb_earliest <= (sa_group_max & !sa_token.meta.sweep) ? group.time_value
+          : sa_token.meta.arrival;
+      sb_sweep_group_time <= sa_group_max ? group.time_value : sa_token.meta.arrival;
+      sb_recovery_short <= sa_token.recovery_short;
     end
   end
 
@@ -323,7 +264,7 @@ module nat_sched_update #(
   assign credit_more = credit_count + 1'b1;
 
   always_comb begin
-    if (kept == credit_return) credit_next = credit_count;
+    if (kept == enqueue.credit_return) credit_next = credit_count;
     else if (kept) credit_next = credit_less;
     else credit_next = credit_more;
   end
@@ -336,7 +277,7 @@ module nat_sched_update #(
     end
   end
 
-  assign sw_group_index_next = sb_valid ? sb_access_group : sw_group_index;
+  assign group.write_group_next = sb_valid ? sb_access_group : sw_token.group_index;
 
   // Stage W registers
   nat_clock_gate #(
@@ -359,39 +300,39 @@ module nat_sched_update #(
 
   always_ff @(posedge sw_clk) begin
     if (sb_valid) begin
-      sw_command <= sb_command;
-      sw_stream <= sb_stream;
-      sw_buffer <= sb_buffer;
-      sw_length <= sb_length;
-      sw_queue <= sb_queue;
-      sw_time <= eligible;
-      sw_enqueue <= kept;
-      sw_release <= sb_frame & !kept;
-      sw_count_unconfigured <= sb_frame & !sb_active;
-      sw_count_unmapped <= sb_frame & sb_active & !sb_mapped;
-      sw_count_arrival <= sb_frame & sb_active & sb_mapped & !sb_in_window;
-      sw_count_pool <= sb_update & verdict & !credit_ok;
-      sw_row_write <= row_write;
-      sw_enable <= sb_enable;
-      sw_group <= sb_group;
-      sw_rate <= sb_rate;
-      sw_burst <= sb_burst;
-      sw_e2f <= sb_e2f;
+      sw_token.command <= sb_command;
+      sw_token.stream <= sb_stream;
+      sw_token.buffer <= sb_buffer;
+      sw_token.length <= sb_length;
+      sw_token.queue_index <= sb_queue;
+      sw_token.eligibility_time <= eligible;
+      sw_token.enqueue <= kept;
+      sw_token.released <= sb_frame & !kept;
+      sw_token.count_unconfigured <= sb_frame & !sb_active;
+      sw_token.count_unmapped <= sb_frame & sb_active & !sb_mapped;
+      sw_token.count_arrival <= sb_frame & sb_active & sb_mapped & !sb_in_window;
+      sw_token.count_pool <= sb_update & verdict & !credit_ok;
+      sw_token.row_write <= row_write;
+      sw_token.row.enable <= sb_row.enable;
+      sw_token.row.group <= sb_row.group;
+      sw_token.row.rate <= sb_row.rate;
+      sw_token.row.burst <= sb_row.burst;
+      sw_token.row.e2f <= sb_row.e2f;
       if (first_write) begin
-        sw_bucket  <= sb_arrival_less_e2f;
-        sw_pass    <= '0;
-        sw_discard <= '0;
+        sw_token.row.bucket  <= sb_arrival_less_e2f;
+        sw_token.row.pass    <= '0;
+        sw_token.row.discard <= '0;
       end else begin
-        sw_bucket  <= (charged || sb_sweep) ? bucket_charged : sb_bucket;
-        sw_pass    <= (sb_update && kept) ? sb_pass_next : sb_pass;
-        sw_discard <= (sb_update && !kept) ? sb_discard_next : sb_discard;
+        sw_token.row.bucket  <= (charged || sb_sweep) ? bucket_charged : sb_row.bucket;
+        sw_token.row.pass    <= (sb_update && kept) ? sb_pass_next : sb_row.pass;
+        sw_token.row.discard <= (sb_update && !kept) ? sb_discard_next : sb_row.discard;
       end
-      sw_group_write <= charged | (sb_sweep & sb_group_valid);
-      sw_group_index <= sb_access_group;
-      sw_group_time <= charged ? eligible_full : sb_sweep_group_time;
-      sw_flag_write <= sb_command & row_write;
-      sw_response <= sb_command & (command_op != STREAM_OP_READ);
-      sw_configured <= sb_active | (sb_command & (command_op == STREAM_OP_WRITE));
+      sw_token.group_write <= charged | (sb_sweep & sb_group_valid);
+      sw_token.group_index <= sb_access_group;
+      sw_token.group_time <= charged ? eligible_full : sb_sweep_group_time;
+      sw_token.flag_write <= sb_command & row_write;
+      sw_token.response <= sb_command & (command_op != STREAM_OP_READ);
+      sw_token.configured <= sb_active | (sb_command & (command_op == STREAM_OP_WRITE));
     end
   end
 

@@ -4,103 +4,50 @@
 // the global counters and updates the stream flags. The eligibility epoch
 // needs a full 48-bit subtract and compare against local time, so the enqueue
 // leaves one cycle after W from registers of its own.
-module nat_sched_writeback #(
+module nat_sched_writeback
+  import nat_pkg::sched_types;
+#(
     parameter int unsigned NUM_STREAMS = nat_pkg::NUM_STREAMS,
     parameter int unsigned NUM_GROUPS = nat_pkg::NUM_GROUPS,
     parameter int unsigned QUEUE_W = 7,
     parameter int unsigned LOOKUP_LATENCY = 9,
     localparam int unsigned STREAM_W = nat_pkg::width_of(NUM_STREAMS),
-    localparam int unsigned GROUP_W = nat_pkg::width_of(NUM_GROUPS)
+    localparam int unsigned GROUP_W = nat_pkg::width_of(NUM_GROUPS),
+    localparam type stream_row_t = sched_types#(QUEUE_W, STREAM_W, GROUP_W)::stream_row_t,
+    localparam type sw_token_t = sched_types#(QUEUE_W, STREAM_W, GROUP_W)::sw_token_t
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                gate_force,
+    input logic clk,
+    input logic rst_n,
+    input logic gate_force,
     input nat_pkg::timestamp_t now,
-    input nat_pkg::epoch_t     now_epoch,
+    input nat_pkg::epoch_t now_epoch,
 
-    // Stage W registers
-    input logic                               sw_valid,
-    input logic                               sw_command,
-    input logic                [STREAM_W-1:0] sw_stream,
-    input nat_pkg::buffer_t                   sw_buffer,
-    input nat_pkg::length_t                   sw_length,
-    input logic                [ QUEUE_W-1:0] sw_queue,
-    input nat_pkg::timestamp_t                sw_time,
-    input logic                               sw_enqueue,
-    input logic                               sw_release,
-    input logic                               sw_count_unconfigured,
-    input logic                               sw_count_unmapped,
-    input logic                               sw_count_arrival,
-    input logic                               sw_count_pool,
-    input logic                               sw_row_write,
-    input logic                               sw_enable,
-    input logic                [ GROUP_W-1:0] sw_group,
-    input nat_pkg::rate_t                     sw_rate,
-    input nat_pkg::burst_t                    sw_burst,
-    input nat_pkg::e2f_t                      sw_e2f,
-    input nat_pkg::timestamp_t                sw_bucket,
-    input nat_pkg::counter_t                  sw_pass,
-    input nat_pkg::counter_t                  sw_discard,
-    input logic                               sw_group_write,
-    input logic                [ GROUP_W-1:0] sw_group_index,
-    input nat_pkg::timestamp_t                sw_group_time,
-    input logic                               sw_flag_write,
-    input logic                               sw_response,
-    input logic                               sw_configured,
+    // Stage W token
+    input logic sw_valid,
+    input sw_token_t sw_token,
 
     // Row of a READ command, stage S2
-    input logic                              read_response_load,
-    input logic                              read_configured,
-    input logic                              row_enable,
-    input logic                [GROUP_W-1:0] row_group,
-    input nat_pkg::rate_t                    row_rate,
-    input nat_pkg::burst_t                   row_burst,
-    input nat_pkg::e2f_t                     row_e2f,
-    input nat_pkg::timestamp_t               row_bucket,
-    input nat_pkg::counter_t                 row_pass,
-    input nat_pkg::counter_t                 row_discard,
+    input logic read_response_load,
+    input logic read_configured,
+    input stream_row_t read_row,
 
     // Writes of stage W
-    output logic                               ram_write,
-    output logic                               group_write,
-    output logic                [ GROUP_W-1:0] group_write_index,
-    output nat_pkg::timestamp_t                group_write_time,
-    output logic                               release_push,
-    output nat_pkg::buffer_t                   release_buffer,
-    output logic                               slot_return,
-    output logic                               flag_write,
-    output logic                [STREAM_W-1:0] flag_stream,
-    output logic                               flag_configured,
-    output logic                               flag_enable,
-    output logic                               count_unconfigured,
-    output logic                               count_unmapped,
-    output logic                               count_arrival,
-    output logic                               count_pool,
+    output logic ram_write,
+    output logic release_push,
+    output nat_pkg::buffer_t release_buffer,
+    output logic slot_return,
+    output logic flag_write,
+    output logic [STREAM_W-1:0] flag_stream,
+    output logic flag_configured,
+    output logic flag_enable,
+    nat_group_if.sched group,
 
-    // Enqueue
-    output logic                               enqueue_valid,
-    output logic                [ QUEUE_W-1:0] enqueue_queue,
-    output nat_pkg::buffer_t                   enqueue_buffer,
-    output nat_pkg::length_t                   enqueue_length,
-    output logic                [STREAM_W-1:0] enqueue_stream,
-    output nat_pkg::timestamp_t                enqueue_time,
-    output nat_pkg::epoch_t                    enqueue_epoch,
+    // Counters and queue map settling
+    nat_status_if.sched status,
 
-    // Command response
-    output logic                              response_valid,
-    output logic                              response_configured,
-    output logic                              response_enable,
-    output logic                [GROUP_W-1:0] response_group,
-    output nat_pkg::rate_t                    response_rate,
-    output nat_pkg::burst_t                   response_burst,
-    output nat_pkg::e2f_t                     response_e2f,
-    output nat_pkg::timestamp_t               response_bucket,
-    output nat_pkg::counter_t                 response_pass,
-    output nat_pkg::counter_t                 response_discard,
-
-    // Queue map settling
-    input  logic qmap_changed,
-    output logic lookups_settled
+    // Enqueue and command response
+    nat_enqueue_if.sched enqueue,
+    nat_stream_cmd_if.sched stream_cmd
 );
 
   import nat_pkg::*;
@@ -126,31 +73,31 @@ module nat_sched_writeback #(
   assign written = rst_n & sw_valid;
 
   // Row, group and flag writes
-  assign ram_write = written & sw_row_write;
-  assign group_write = written & sw_group_write;
-  assign group_write_index = sw_group_index;
-  assign group_write_time = sw_group_time;
+  assign ram_write = written & sw_token.row_write;
+  assign group.write_valid = written & sw_token.group_write;
+  assign group.write_group = sw_token.group_index;
+  assign group.write_time = sw_token.group_time;
 
-  assign flag_write = written & sw_flag_write;
-  assign flag_stream = sw_stream;
+  assign flag_write = written & sw_token.flag_write;
+  assign flag_stream = sw_token.stream;
   assign flag_configured = 1'b1;
-  assign flag_enable = sw_enable;
+  assign flag_enable = sw_token.row.enable;
 
   // Discards and counters
-  assign release_push = written & sw_release;
-  assign release_buffer = sw_buffer;
-  assign slot_return = written & sw_enqueue;
+  assign release_push = written & sw_token.released;
+  assign release_buffer = sw_token.buffer;
+  assign slot_return = written & sw_token.enqueue;
 
-  assign count_unconfigured = written & sw_count_unconfigured;
-  assign count_unmapped = written & sw_count_unmapped;
-  assign count_arrival = written & sw_count_arrival;
-  assign count_pool = written & sw_count_pool;
+  assign status.count_unconfigured = written & sw_token.count_unconfigured;
+  assign status.count_unmapped = written & sw_token.count_unmapped;
+  assign status.count_arrival = written & sw_token.count_arrival;
+  assign status.count_pool = written & sw_token.count_pool;
 
   // Eligibility epoch: E after now with E < now wrapped forward, E before
   // now with E > now wrapped back
-  assign ahead_distance = sw_time - now;
+  assign ahead_distance = sw_token.eligibility_time - now;
   assign ahead = ahead_distance < HALF_RANGE;
-  assign wrapped_low = sw_time < now;
+  assign wrapped_low = sw_token.eligibility_time < now;
 
   always_comb begin
     if (ahead && wrapped_low) epoch = now_epoch + 1'b1;
@@ -158,7 +105,7 @@ module nat_sched_writeback #(
     else epoch = now_epoch;
   end
 
-  assign enqueue_load = written & sw_enqueue;
+  assign enqueue_load = written & sw_token.enqueue;
 
   nat_clock_gate #(
       .FLOPS(QUEUE_W + BUFFER_W + LENGTH_W + STREAM_W + TIME_W + EPOCH_W)
@@ -179,19 +126,19 @@ module nat_sched_writeback #(
 
   always_ff @(posedge enqueue_clk) begin
     if (enqueue_load) begin
-      enqueue_queue  <= sw_queue;
-      enqueue_buffer <= sw_buffer;
-      enqueue_length <= sw_length;
-      enqueue_stream <= sw_stream;
-      enqueue_time   <= sw_time;
-      enqueue_epoch  <= epoch;
+      enqueue.queue <= sw_token.queue_index;
+      enqueue.buffer <= sw_token.buffer;
+      enqueue.length <= sw_token.length;
+      enqueue.stream <= sw_token.stream;
+      enqueue.eligibility_time <= sw_token.eligibility_time;
+      enqueue.eligibility_epoch <= epoch;
     end
   end
 
-  assign enqueue_valid  = rst_n & enqueue_pending;
+  assign enqueue.valid  = rst_n & enqueue_pending;
 
   // Command response: READ from the row in S2, the others after write-back
-  assign write_response = written & sw_command & sw_response;
+  assign write_response = written & sw_token.command & sw_token.response;
   assign response_load  = write_response | (rst_n & read_response_load);
 
   nat_clock_gate #(
@@ -214,41 +161,41 @@ module nat_sched_writeback #(
   // An unconfigured row answers with zeros
   always_ff @(posedge response_clk) begin
     if (write_response) begin
-      response_configured <= sw_configured;
-      response_enable <= sw_configured & sw_enable;
-      response_group <= sw_configured ? sw_group : '0;
-      response_rate <= sw_configured ? sw_rate : '0;
-      response_burst <= sw_configured ? sw_burst : '0;
-      response_e2f <= sw_configured ? sw_e2f : '0;
-      response_bucket <= sw_configured ? sw_bucket : '0;
-      response_pass <= sw_configured ? sw_pass : '0;
-      response_discard <= sw_configured ? sw_discard : '0;
+      stream_cmd.response_configured <= sw_token.configured;
+      stream_cmd.response_enable <= sw_token.configured & sw_token.row.enable;
+      stream_cmd.response_group <= sw_token.configured ? sw_token.row.group : '0;
+      stream_cmd.response_rate <= sw_token.configured ? sw_token.row.rate : '0;
+      stream_cmd.response_burst <= sw_token.configured ? sw_token.row.burst : '0;
+      stream_cmd.response_e2f <= sw_token.configured ? sw_token.row.e2f : '0;
+      stream_cmd.response_bucket <= sw_token.configured ? sw_token.row.bucket : '0;
+      stream_cmd.response_pass <= sw_token.configured ? sw_token.row.pass : '0;
+      stream_cmd.response_discard <= sw_token.configured ? sw_token.row.discard : '0;
     end else if (response_load) begin
-      response_configured <= read_configured;
-      response_enable <= read_configured & row_enable;
-      response_group <= row_group;
-      response_rate <= row_rate;
-      response_burst <= row_burst;
-      response_e2f <= row_e2f;
-      response_bucket <= row_bucket;
-      response_pass <= row_pass;
-      response_discard <= row_discard;
+      stream_cmd.response_configured <= read_configured;
+      stream_cmd.response_enable <= read_configured & read_row.enable;
+      stream_cmd.response_group <= read_row.group;
+      stream_cmd.response_rate <= read_row.rate;
+      stream_cmd.response_burst <= read_row.burst;
+      stream_cmd.response_e2f <= read_row.e2f;
+      stream_cmd.response_bucket <= read_row.bucket;
+      stream_cmd.response_pass <= read_row.pass;
+      stream_cmd.response_discard <= read_row.discard;
     end
   end
 
-  assign response_valid = rst_n & response_pending;
+  assign stream_cmd.response_valid = rst_n & response_pending;
 
   // Lookups settle once every frame that saw the old entry has left W
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settle_count <= '0;
-    end else if (qmap_changed) begin
+    end else if (status.qmap_changed) begin
       settle_count <= SETTLE_W'(LOOKUP_LATENCY);
     end else if (settle_count != '0) begin
       settle_count <= settle_count - 1'b1;
     end
   end
 
-  assign lookups_settled = settle_count == '0;
+  assign status.lookups_settled = settle_count == '0;
 
 endmodule

@@ -54,6 +54,10 @@ module nat_formal_sched #(
 
   localparam int unsigned CREDIT_W = $clog2(NUM_DESCRIPTORS + 1) + 1;
 
+  typedef sched_types#(QUEUE_W, STREAM_W, GROUP_W)::stream_row_t stream_row_t;
+  typedef sched_types#(QUEUE_W, STREAM_W, GROUP_W)::sa_token_t sa_token_t;
+  typedef sched_types#(QUEUE_W, STREAM_W, GROUP_W)::sw_token_t sw_token_t;
+
   logic in_ready;
   logic release_valid;
   buffer_t release_buffer;
@@ -225,16 +229,16 @@ module nat_formal_sched #(
     assume (!credit_return || credits_out != '0);
   end
 
+  // Stage A and write-back tokens of the scheduler
+  sa_token_t stage_a;
+  sw_token_t write_back;
+
+  assign stage_a = u_sched.sa_token;
+  assign write_back = u_sched.sw_token;
+
   // Last row and group time written back
   logic [NUM_STREAMS-1:0] written;
-  logic [NUM_STREAMS-1:0] row_enable;
-  logic [NUM_STREAMS-1:0][GROUP_W-1:0] row_group;
-  rate_t [NUM_STREAMS-1:0] row_rate;
-  burst_t [NUM_STREAMS-1:0] row_burst;
-  e2f_t [NUM_STREAMS-1:0] row_e2f;
-  timestamp_t [NUM_STREAMS-1:0] row_bucket;
-  counter_t [NUM_STREAMS-1:0] row_pass;
-  counter_t [NUM_STREAMS-1:0] row_discard;
+  stream_row_t [NUM_STREAMS-1:0] rows;
   logic [NUM_GROUPS-1:0] group_written;
   timestamp_t [NUM_GROUPS-1:0] group_time;
 
@@ -244,15 +248,8 @@ module nat_formal_sched #(
       group_written <= '0;
     end else begin
       if (u_sched.ram_write) begin
-        written[u_sched.sw_stream] <= 1'b1;
-        row_enable[u_sched.sw_stream] <= u_sched.sw_enable;
-        row_group[u_sched.sw_stream] <= u_sched.sw_group;
-        row_rate[u_sched.sw_stream] <= u_sched.sw_rate;
-        row_burst[u_sched.sw_stream] <= u_sched.sw_burst;
-        row_e2f[u_sched.sw_stream] <= u_sched.sw_e2f;
-        row_bucket[u_sched.sw_stream] <= u_sched.sw_bucket;
-        row_pass[u_sched.sw_stream] <= u_sched.sw_pass;
-        row_discard[u_sched.sw_stream] <= u_sched.sw_discard;
+        written[write_back.stream] <= 1'b1;
+        rows[write_back.stream] <= write_back.row;
       end
       if (group_bus.write_valid) begin
         group_written[group_bus.write_group] <= 1'b1;
@@ -265,53 +262,40 @@ module nat_formal_sched #(
   logic stream_bypass;
   logic group_bypass;
   logic expect_written;
-  logic expect_enable;
-  logic [GROUP_W-1:0] expect_group;
-  rate_t expect_rate;
-  burst_t expect_burst;
-  e2f_t expect_e2f;
-  timestamp_t expect_bucket;
-  counter_t expect_pass;
-  counter_t expect_discard;
+  stream_row_t expect_row;
   logic expect_group_valid;
   timestamp_t expect_group_time;
   logic uses_row;
   logic uses_group;
 
-  assign stream_bypass = u_sched.ram_write && u_sched.sw_stream == u_sched.sa_stream;
-  assign group_bypass = group_bus.write_valid && group_bus.write_group == u_sched.sa_access_group;
-  assign expect_written = stream_bypass || written[u_sched.sa_stream];
-  assign expect_enable = stream_bypass ? u_sched.sw_enable : row_enable[u_sched.sa_stream];
-  assign expect_group = stream_bypass ? u_sched.sw_group : row_group[u_sched.sa_stream];
-  assign expect_rate = stream_bypass ? u_sched.sw_rate : row_rate[u_sched.sa_stream];
-  assign expect_burst = stream_bypass ? u_sched.sw_burst : row_burst[u_sched.sa_stream];
-  assign expect_e2f = stream_bypass ? u_sched.sw_e2f : row_e2f[u_sched.sa_stream];
-  assign expect_bucket = stream_bypass ? u_sched.sw_bucket : row_bucket[u_sched.sa_stream];
-  assign expect_pass = stream_bypass ? u_sched.sw_pass : row_pass[u_sched.sa_stream];
-  assign expect_discard = stream_bypass ? u_sched.sw_discard : row_discard[u_sched.sa_stream];
-  assign expect_group_valid = group_bypass || group_written[u_sched.sa_access_group];
+  assign stream_bypass = u_sched.ram_write && write_back.stream == stage_a.meta.stream;
+  assign group_bypass = group_bus.write_valid && group_bus.write_group == stage_a.meta.access_group;
+  assign expect_written = stream_bypass || written[stage_a.meta.stream];
+  assign expect_row = stream_bypass ? write_back.row : rows[stage_a.meta.stream];
+  assign expect_group_valid = group_bypass || group_written[stage_a.meta.access_group];
   assign expect_group_time = group_bypass ? group_bus.write_time
-      : group_time[u_sched.sa_access_group];
+      : group_time[stage_a.meta.access_group];
 
   // Frames that run the update, and sweeps of configured streams, read B
-  assign uses_row = u_sched.sa_valid && (u_sched.sa_update || (u_sched.sa_sweep && u_sched.sa_active));
-  assign uses_group = u_sched.sa_valid && (u_sched.sa_update || u_sched.sa_sweep);
+  assign uses_row = u_sched.sa_valid
+      && (stage_a.meta.update || (stage_a.meta.sweep && stage_a.meta.active));
+  assign uses_group = u_sched.sa_valid && (stage_a.meta.update || stage_a.meta.sweep);
 
   // Property 5: stage A works on the state left by every older token
   always_ff @(posedge clk) begin
     if (rst_n) begin
       if (uses_row) begin
         assert (expect_written);
-        assert (u_sched.u_update.sa_bucket_now == expect_bucket);
-        assert (u_sched.u_update.sa_pass_now == expect_pass);
-        assert (u_sched.u_update.sa_discard_now == expect_discard);
-        if (u_sched.sa_update) begin
-          assert (u_sched.sa_enable == expect_enable);
-          assert (u_sched.sa_group == expect_group);
-          assert (u_sched.sa_access_group == expect_group);
-          assert (u_sched.sa_rate == expect_rate);
-          assert (u_sched.sa_burst == expect_burst);
-          assert (u_sched.sa_e2f == expect_e2f);
+        assert (u_sched.u_update.sa_bucket_now == expect_row.bucket);
+        assert (u_sched.u_update.sa_pass_now == expect_row.pass);
+        assert (u_sched.u_update.sa_discard_now == expect_row.discard);
+        if (stage_a.meta.update) begin
+          assert (stage_a.row.enable == expect_row.enable);
+          assert (stage_a.row.group == expect_row.group);
+          assert (stage_a.meta.access_group == expect_row.group);
+          assert (stage_a.row.rate == expect_row.rate);
+          assert (stage_a.row.burst == expect_row.burst);
+          assert (stage_a.row.e2f == expect_row.e2f);
         end
       end
       if (uses_group) begin
@@ -325,16 +309,16 @@ module nat_formal_sched #(
   // The same property as concurrent assertions for simulation
   a_stage_a_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      uses_row |-> expect_written && u_sched.u_update.sa_bucket_now == expect_bucket
-      && u_sched.u_update.sa_pass_now == expect_pass
-      && u_sched.u_update.sa_discard_now == expect_discard);
+      uses_row |-> expect_written && u_sched.u_update.sa_bucket_now == expect_row.bucket
+      && u_sched.u_update.sa_pass_now == expect_row.pass
+      && u_sched.u_update.sa_discard_now == expect_row.discard);
 
   a_stage_a_settings :
   assert property (@(posedge clk) disable iff (!rst_n)
-      uses_row && u_sched.sa_update |-> u_sched.sa_enable == expect_enable
-      && u_sched.sa_group == expect_group && u_sched.sa_access_group == expect_group
-      && u_sched.sa_rate == expect_rate && u_sched.sa_burst == expect_burst
-      && u_sched.sa_e2f == expect_e2f);
+      uses_row && stage_a.meta.update |-> stage_a.row.enable == expect_row.enable
+      && stage_a.row.group == expect_row.group && stage_a.meta.access_group == expect_row.group
+      && stage_a.row.rate == expect_row.rate && stage_a.row.burst == expect_row.burst
+      && stage_a.row.e2f == expect_row.e2f);
 
   a_stage_a_group :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -351,16 +335,16 @@ module nat_formal_sched #(
     if (!rst_n) begin
       update_seen <= '0;
     end else begin
-      update_seen   <= {update_seen[0], u_sched.sa_valid && u_sched.sa_update};
-      update_stream <= {update_stream[0], u_sched.sa_stream};
+      update_seen   <= {update_seen[0], u_sched.sa_valid && stage_a.meta.update};
+      update_stream <= {update_stream[0], stage_a.meta.stream};
     end
   end
 
   always_comb begin
     if (rst_n) begin
       // Same stream two cycles apart, through the write-back bypass
-      cover (u_sched.sa_valid && u_sched.sa_update && update_seen[1]
-             && update_stream[1] == u_sched.sa_stream);
+      cover (u_sched.sa_valid && stage_a.meta.update && update_seen[1]
+             && update_stream[1] == stage_a.meta.stream);
     end
   end
 `endif

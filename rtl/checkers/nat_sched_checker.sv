@@ -258,7 +258,7 @@ bind nat_sched nat_sched_checker #(
     .issue_phase(u_issue.issue_phase),
     .ram_read(ram_read),
     .ram_write(ram_write),
-    .ram_write_stream(sw_stream),
+    .ram_write_stream(sw_token.stream),
     .request_valid(stream_cmd.request_valid),
     .request_ready(stream_cmd.request_ready),
     .response_valid(stream_cmd.response_valid),
@@ -271,12 +271,12 @@ bind nat_sched nat_sched_checker #(
     .qmap_changed(status.qmap_changed),
     .lookups_settled(status.lookups_settled),
     .stage_a_valid(sa_valid),
-    .stage_a_update(sa_update),
-    .stage_a_stream(sa_stream),
+    .stage_a_update(sa_token.meta.update),
+    .stage_a_stream(sa_token.meta.stream),
     .stage_a_bucket(u_update.sa_bucket_now),
     .stage_a_pass(u_update.sa_pass_now),
     .stage_a_discard(u_update.sa_discard_now),
-    .write_bucket(sw_bucket),
-    .write_pass(sw_pass),
-    .write_discard(sw_discard)
+    .write_bucket(sw_token.row.bucket),
+    .write_pass(sw_token.row.pass),
+    .write_discard(sw_token.row.discard)
 );

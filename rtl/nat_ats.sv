@@ -51,6 +51,23 @@ module nat_ats #(
     output nat_pkg::buffer_t release_buffer
 );
 
+  import nat_pkg::*;
+
+  typedef relay_types#(STREAM_W, PORT_W)::descriptor_t descriptor_t;
+
+  descriptor_t in_descriptor;
+
+  // Relay descriptor
+  assign in_descriptor = '{
+          buffer: in_buffer,
+          length: in_length,
+          stream: in_stream,
+          ingress_port: in_ingress_port,
+          egress_port: in_egress_port,
+          class_bit: in_class,
+          arrival_time: in_arrival_time
+      };
+
   // Unit buses
   nat_stream_cmd_if #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -129,13 +146,7 @@ module nat_ats #(
       .rst_n(rst_n),
       .in_valid(in_valid),
       .in_ready(in_ready),
-      .in_buffer(in_buffer),
-      .in_length(in_length),
-      .in_stream(in_stream),
-      .in_ingress_port(in_ingress_port),
-      .in_egress_port(in_egress_port),
-      .in_class(in_class),
-      .in_arrival_time(in_arrival_time),
+      .in_descriptor(in_descriptor),
       .release_valid(release_valid),
       .release_ready(release_ready),
       .release_buffer(release_buffer),

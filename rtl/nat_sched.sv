@@ -25,15 +25,9 @@ module nat_sched
     input logic rst_n,
 
     // Relay descriptors
-    input  logic                               in_valid,
-    output logic                               in_ready,
-    input  nat_pkg::buffer_t                   in_buffer,
-    input  nat_pkg::length_t                   in_length,
-    input  logic                [STREAM_W-1:0] in_stream,
-    input  logic                [  PORT_W-1:0] in_ingress_port,
-    input  logic                [  PORT_W-1:0] in_egress_port,
-    input  logic                               in_class,
-    input  nat_pkg::timestamp_t                in_arrival_time,
+    input  logic        in_valid,
+    output logic        in_ready,
+    input  descriptor_t in_descriptor,
 
     // Buffer pointers of discarded frames
     output logic    release_valid,
@@ -71,8 +65,7 @@ module nat_sched
     logic configured;
   } ram_word_t;
 
-  // Relay descriptor and ingress FIFO head
-  descriptor_t in_descriptor;
+  // Ingress FIFO head
   logic head_valid;
   logic head_pop;
   descriptor_t head;
@@ -118,16 +111,6 @@ module nat_sched
 
   logic [COUNT_W-1:0] credit_count;
   logic command_done;
-
-  assign in_descriptor = '{
-          buffer: in_buffer,
-          length: in_length,
-          stream: in_stream,
-          ingress_port: in_ingress_port,
-          egress_port: in_egress_port,
-          class_bit: in_class,
-          arrival_time: in_arrival_time
-      };
 
   // Ingress FIFO
   nat_sched_ingress #(

@@ -4,7 +4,9 @@
 // from free inputs under the interface rules. The harness keeps the last row and group
 // time written back, and stage A of every token that reads them must see exactly
 // those values, so the pipelined update equals the one-frame-at-a-time update.
-module nat_formal_sched #(
+module nat_formal_sched
+  import nat_pkg::relay_types;
+#(
     parameter int unsigned NUM_PORTS = 2,
     parameter int unsigned QUEUES_PER_PORT = 2,
     parameter int unsigned NUM_STREAMS = 4,
@@ -14,7 +16,8 @@ module nat_formal_sched #(
     localparam int unsigned PORT_W = nat_pkg::width_of(NUM_PORTS),
     localparam int unsigned QUEUE_W = nat_pkg::width_of(NUM_QUEUES),
     localparam int unsigned STREAM_W = nat_pkg::width_of(NUM_STREAMS),
-    localparam int unsigned GROUP_W = nat_pkg::width_of(NUM_GROUPS)
+    localparam int unsigned GROUP_W = nat_pkg::width_of(NUM_GROUPS),
+    localparam type descriptor_t = relay_types#(STREAM_W, PORT_W)::descriptor_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,13 +25,7 @@ module nat_formal_sched #(
 
     // Relay
     input logic in_valid,
-    input nat_pkg::buffer_t in_buffer,
-    input nat_pkg::length_t in_length,
-    input logic [STREAM_W-1:0] in_stream,
-    input logic [PORT_W-1:0] in_ingress_port,
-    input logic [PORT_W-1:0] in_egress_port,
-    input logic in_class,
-    input nat_pkg::timestamp_t in_arrival_time,
+    input descriptor_t in_descriptor,
     input logic release_ready,
 
     // Registers
@@ -122,13 +119,7 @@ module nat_formal_sched #(
       .rst_n(rst_n),
       .in_valid(in_valid),
       .in_ready(in_ready),
-      .in_buffer(in_buffer),
-      .in_length(in_length),
-      .in_stream(in_stream),
-      .in_ingress_port(in_ingress_port),
-      .in_egress_port(in_egress_port),
-      .in_class(in_class),
-      .in_arrival_time(in_arrival_time),
+      .in_descriptor(in_descriptor),
       .release_valid(release_valid),
       .release_ready(release_ready),
       .release_buffer(release_buffer),
@@ -173,15 +164,13 @@ module nat_formal_sched #(
   logic [CREDIT_W-1:0] credits_out;
   timestamp_t time_last;
   logic [SWEEP_INTERVAL_W-1:0] interval_last;
-  logic [$bits(in_buffer)+$bits(in_length)+STREAM_W+2*PORT_W+1+TIME_W-1:0] in_last;
+  descriptor_t in_last;
   logic [2+STREAM_W+RATE_W+BURST_W+E2F_W+GROUP_W:0] request_last;
 
   always_ff @(posedge clk) begin
     in_stalled <= rst_n && in_valid && !in_ready;
     request_stalled <= rst_n && request_valid && !stream_cmd_bus.request_ready;
-    in_last <= {
-      in_buffer, in_length, in_stream, in_ingress_port, in_egress_port, in_class, in_arrival_time
-    };
+    in_last <= in_descriptor;
     request_last <= {
       request_op,
       request_stream,
@@ -213,8 +202,7 @@ module nat_formal_sched #(
     end
     if (in_stalled) begin
       assume (in_valid);
-      assume ({in_buffer, in_length, in_stream, in_ingress_port, in_egress_port, in_class,
-               in_arrival_time} == in_last);
+      assume (in_descriptor == in_last);
     end
     if (request_stalled) begin
       assume (request_valid);

@@ -25,6 +25,8 @@ module nat_sched_tb;
   localparam longint unsigned NS = 64'd1 << 16;
   localparam longint unsigned RATE_ONE_NS = 64'd1 << 24;
 
+  typedef relay_types#(STREAM_W, PORT_W)::descriptor_t descriptor_t;
+
   typedef struct {
     int unsigned at;
     logic [15:0] buffer;
@@ -92,13 +94,7 @@ module nat_sched_tb;
   // Ingress and release
   logic in_valid = 1'b0;
   logic in_ready;
-  buffer_t in_buffer = '0;
-  length_t in_length = '0;
-  logic [STREAM_W-1:0] in_stream = '0;
-  logic [PORT_W-1:0] in_ingress_port = '0;
-  logic [PORT_W-1:0] in_egress_port = '0;
-  logic in_class = 1'b0;
-  timestamp_t in_arrival_time = '0;
+  descriptor_t in_descriptor = '0;
   logic release_valid;
   logic release_ready = 1'b1;
   buffer_t release_buffer;
@@ -144,13 +140,7 @@ module nat_sched_tb;
       .rst_n(rst_n),
       .in_valid(in_valid),
       .in_ready(in_ready),
-      .in_buffer(in_buffer),
-      .in_length(in_length),
-      .in_stream(in_stream),
-      .in_ingress_port(in_ingress_port),
-      .in_egress_port(in_egress_port),
-      .in_class(in_class),
-      .in_arrival_time(in_arrival_time),
+      .in_descriptor(in_descriptor),
       .release_valid(release_valid),
       .release_ready(release_ready),
       .release_buffer(release_buffer),
@@ -401,13 +391,13 @@ module nat_sched_tb;
       int unsigned target;
       wait_until(plan_frames[i].at);
       frame_current = plan_frames[i];
-      in_buffer = plan_frames[i].buffer;
-      in_length = LENGTH_W'(plan_frames[i].length);
-      in_stream = STREAM_W'(plan_frames[i].stream);
-      in_ingress_port = PORT_W'(plan_frames[i].ingress);
-      in_egress_port = PORT_W'(plan_frames[i].egress);
-      in_class = plan_frames[i].class_bit;
-      in_arrival_time = timestamp_t'(plan_frames[i].arrival);
+      in_descriptor.buffer = plan_frames[i].buffer;
+      in_descriptor.length = LENGTH_W'(plan_frames[i].length);
+      in_descriptor.stream = STREAM_W'(plan_frames[i].stream);
+      in_descriptor.ingress_port = PORT_W'(plan_frames[i].ingress);
+      in_descriptor.egress_port = PORT_W'(plan_frames[i].egress);
+      in_descriptor.class_bit = plan_frames[i].class_bit;
+      in_descriptor.arrival_time = timestamp_t'(plan_frames[i].arrival);
       in_valid = 1'b1;
       target = frames_accepted + 1;
       while (frames_accepted != target) step();

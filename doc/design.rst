@@ -337,57 +337,233 @@ Watch and egress
 ================
 
 Every queue head sits in ``nat_egress`` with its eligibility time, epoch and
-payload, and two flags, pending and eligible. Each port keeps its own registered
-copy of both install lanes, loaded only for installs into its own queues. The
-compares then see the port's heads without a mux across ports, and each copy of
-the install time drives only its own port. The payload (buffer, length and
-stream) is registered once per lane and shared by all ports.
+payload, and two flags, pending and eligible. Heads arrive on the two install
+lanes of the head bus. Each port keeps its own registered copy of both lanes,
+loaded only for installs into its own queues. The compares then see the port's
+heads without a mux across ports, and each copy of the install time drives only
+its own port. The payload (buffer, length and stream) is registered once per lane
+and shared by all ports.
 
-In the cycle after the install, the port's lane copy takes the 64-bit difference
-between the head's ``{epoch, time}`` and ``{now_epoch, now}``. Only a zero epoch
-difference matters, so this is the 48-bit subtract and two epoch equalities. The
-head is pending when the difference lies in (0, 2^44 + 2^40], which covers every
-time the scheduler can assign, and due otherwise. A due head is marked eligible
-at once. In the same cycle the lane compares the new time with every head of the
-port, ties going to class 1 and then to the lower queue, and the head registers
-load in the next cycle.
+Every 48-bit compare in egress and the watch ends in a register. The head flags,
+the age matrix, the marks and the offer registers only ever see compare results
+from the cycle before. Two bypasses keep the release latency where it was with
+unregistered compares. A head that becomes eligible can go into the offer
+register in the same cycle its flag is written, and a newly installed head that
+becomes the earliest pending head of its class is armed straight from its lane.
+
+Install lanes
+-------------
+
+An install settles in three cycles. We call the cycle in which the head bus shows
+it I, and the two after it C and U.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work on one port
+   * - I
+     - The port matches the queue index and its lane copy loads the queue, class,
+       time and epoch.
+   * - C
+     - The lane takes the difference of ``{epoch, time}`` and ``{now_epoch, now}``
+       and compares its time with every head of the port, ties going to class 1
+       and then to the lower queue. When both lanes install into the port, the
+       two times are also compared with each other. The pending flag, the 16
+       ahead bits and the lane pair bit are registered in the lane's result
+       register with the queue, class and time. The head register of the queue
+       loads time, class and payload at the end of C, with both flags still clear.
+   * - U
+     - The head's flag is written from the registered pending bit, and the age
+       matrix takes its new pairs from the registered ahead bits. A pending head
+       that enters ahead of the earliest one of its class is armed. A due head
+       can be selected into the offer register.
+
+The head is pending when the difference lies in (0, 2^44 + 2^40], which covers
+every time the scheduler can assign, and due otherwise. Only a zero epoch
+difference matters, so this is the 48-bit subtract and two epoch equalities.
+
+The head register loads at the end of C, not U, so an install into the same port
+in the next cycle already compares against the new time. Two installs in the same
+cycle cannot see each other in the head registers, which is what the lane pair
+compare is for. From the end of C to the end of U the head has neither flag set,
+so neither selection nor the watch can see it.
+
+For a class 1 head found pending in C, the lane also compares its registered time
+with ``now`` in U and registers the result as the late flag. Its pending test used
+the local time of the cycle before C, so local time may have passed it during C.
+Its first watch compare can be two cycles after U, and without the late flag the
+class 0 gate would hear of the head one cycle too late for the strict priority
+rule of the interface specification.
+
+Age matrix
+----------
 
 Each port ranks its heads in one age matrix, kept as the 120 bits of the upper
 triangle of a 16 x 16 matrix. Pending heads are ranked by eligibility time, as
 the lane compares found it, and eligible heads by the cycle in which they were
 marked, ties going to the lower queue index. Ranking eligible heads by time would
 break after a long stall, because three times more than 2^47 apart have no oldest
-among them. A head that changes state rewrites its pairs, and a pair that changes
-together is settled by the compare between the two lanes or by queue index. The
-pending flags come last out of the lane logic, so the next matrix is formed for
-each of the four combinations of the two lanes' flags and the flags pick one at
-the end.
+among them.
 
-From the matrix, ``nat_watch`` gets the earliest pending head of each port and
-class. The watch keeps an armed copy of it (queue and time) with a valid bit. The
-valid bit is cleared when the armed head fires and when a newly installed pending
-head enters ahead of the earliest head of its class. While the bit is clear, the
-armed copy reloads from the matrix and the bit is set again. A set valid bit
-therefore always means that the armed head is the earliest one, and a time that
-has already fired can never mark a second head. Each port has one 48-bit
-comparator, which checks class 1 and class 0 in alternate cycles, and marks the
-armed head eligible once local time has reached it. Pending heads are all within
-2^44 + 2^40 of local time, and local time moves less than 2^40 per cycle, so
-these compares never meet the wrap.
+A head that changes state in U rewrites its pairs. A pending install takes its
+pairs from its registered ahead bits. A head marked or installed due is placed
+behind every head that was already eligible. A pair of heads that change in the
+same cycle is settled by the lane pair bit when both are installed pending, and by
+queue index when both become eligible. The order between a pending and an
+eligible head is never read, and it is rewritten when the pending head is marked.
+Since the pending bits come from a register, the matrix has one next state, where
+it used to form four and let the late pending flags pick one.
 
-For each port and class the oldest eligible head of that class goes into the
-offer register. Class 1 wins. A class 0 offer is made only in a cycle whose latest
-class 1 check found nothing due, and never while the port has an eligible class 1
-head. Offers are not sticky. When an offer is taken, the head is invalidated at
-once, its offer is idle in the next cycle and the queue's bit goes into the
+Eligibility watch
+-----------------
+
+``nat_watch`` keeps an armed copy (queue, time and a valid bit) of the earliest
+pending head of every port and class. Each port has one 48-bit comparator, which
+checks class 1 and class 0 in alternate cycles. A check in cycle ``c`` finds the
+armed head reached when its valid bit is set and its time is at or before
+``now``. The result is registered with the queue as the port's fire, and the
+class's valid bit falls at the end of ``c``. In ``c + 1`` the registered fire marks
+the head, which clears its pending flag and sets its eligible flag at the end of
+that cycle.
+
+Each port offers the watch one head per class to arm, and ``nat_watch`` loads it
+in two cases.
+
+* Displacement. A lane in U installs a pending head whose registered ahead bits
+  put it ahead of every pending head of its class, leaving out a head marked in
+  the same cycle. The new head replaces the armed copy at once, and the valid bit
+  stays set. When both lanes displace the same class, the lane pair bit picks one.
+* Reload. The valid bit is clear. The armed copy loads the earliest pending head
+  of the class from the matrix, again leaving out a head marked in the same cycle.
+
+Leaving out the marked head lets the class reload in ``c + 1``, the cycle of the
+fire, so it is armed again for its next turn in ``c + 2``. Heads of one class that
+fall due together are therefore marked every second cycle. A set valid bit always
+means that the armed head is the earliest pending head of its class, and a time
+that has fired can never mark a second head.
+
+Pending heads are all within 2^44 + 2^40 of local time, and local time moves less
+than 2^40 per cycle, so these compares never meet the wrap.
+
+Offers and strict priority
+--------------------------
+
+Each port and class has an offer register. It loads the oldest eligible head of
+its class. If the class has no eligible head, it loads the head that becomes
+eligible in this cycle, by a mark or by a due install, the lower queue first when
+there are several. A head that becomes eligible is younger than every eligible
+head of its class, so this is the choice the matrix would make a cycle later.
+Offers are not sticky. When an offer is taken, the head's eligible flag is cleared
+at once, its offer is idle in the next cycle and the queue's bit goes into the
 pending-dequeue mask.
 
-From a crossing to an offer, we spend one cycle registering local time, up to two
-for the class's turn at the comparator and the compare, which sets the eligible
-flag, and one to select into the offer register. That leaves margin inside the
-6-cycle bound. When several heads of one port fall due together they are marked
-one at a time, so the bound is defined per head while the port keeps taking
-nothing else.
+Class 1 wins. The watch keeps a class 1 idle flag per port. It is written at
+every class 1 check, and is set only when the armed class 1 head was valid and not
+reached, or when the port had no pending class 1 head. A late flag from either
+lane clears it as well. The flag is written from the check even when a
+displacement cancels its fire, because a reached armed head means the head that
+displaced it is reached too. A class 0 head is loaded into its offer register only
+when the class 1 idle flag is set, no late flag is set, and the port has no
+class 1 head that is eligible or becoming eligible. Every term of this gate
+comes from a flop.
+
+Events that meet on one port
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Events
+     - Outcome
+   * - Two installs in the same cycle
+     - They compare with each other in C. Their pair is set by that bit if both
+       are pending, and by queue index if both are due.
+   * - An install one cycle after another
+     - The second compares against the first's time, which the head register
+       holds since the end of the first's C. Its U uses the first's flag, written
+       at the end of the first's U.
+   * - Install and a mark in the same U
+     - The marked head is left out of the displacement test and out of the
+       matrix's earliest head. A due install and the marked head become eligible
+       together and are ordered by queue index.
+   * - Install and an accept in the same cycle
+     - A queue is installed only after its head was accepted, so an accept never
+       meets the install of its own queue. The accepted head leaves the
+       selection at once, and its pairs are rewritten by its next install.
+   * - Ahead bit against a head that is replaced
+     - A head is replaced only after it was accepted, and an accepted head is not
+       pending, so the stale bit sits in a pair that is never read. The new head
+       rewrites the pair in its own U from a compare against our time.
+   * - Displacement in the cycle of a check of that class
+     - The fire is cancelled. The new head passed its pending test against the
+       local time of the cycle before, so it can be ahead of the armed head and
+       already due. It is checked in the next turn of the class.
+   * - Displacement in the cycle after a fire of that class
+     - The fire marks the armed head. The new head's pending test and the check
+       used the same ``now``, so the armed head was the earlier of the two.
+   * - Class 1 head falls due while a class 0 head is offered
+     - The class 1 fire clears the class 1 idle flag, and the mark makes a
+       class 1 head eligible in the same cycle. The class 0 offer is idle in the
+       next cycle, and the class 1 offer is valid instead.
+   * - Fire of the other class in flight
+     - Each port has one comparator, so it fires at most one class per cycle and
+       marks at most one head per cycle.
+
+Release latency
+---------------
+
+The release bound of the interface specification counts from ``t0``, the later of
+the install cycle and the first cycle whose ``local_time`` input has reached the
+head. The table counts the cycle in which the head is first offered. A check in
+cycle ``c`` compares with ``now`` of ``c``, which is the input of ``c - 1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - Case
+     - Cycles
+     - Offered
+   * - Reached at or before the install cycle ``i = t0``
+     - due in C (``i + 1``), eligible and selected in U (``i + 2``)
+     - ``t0 + 3``
+   * - Reached in the cycle after the install, ``t0 = i + 1``
+     - pending in C, armed from the lane in U (``i + 2``), checked in ``i + 3``
+       or ``i + 4``, marked and selected in ``i + 4`` or ``i + 5``
+     - ``t0 + 5``
+   * - Installed earlier and armed, reached in ``t0``
+     - checked in ``t0 + 1`` or ``t0 + 2``, marked and selected a cycle later
+     - ``t0 + 4``
+
+The worst case is 5 cycles, as it was with unregistered compares, which leaves
+one cycle inside the 6-cycle bound. A check that fires can offer at ``c + 2`` at
+the earliest, and the input of ``c + 1`` is at or after the input of ``c - 1``, so
+nothing is offered before local time has reached it. When several heads of one
+port fall due together they are marked one at a time, so the bound is defined per
+head while the port keeps taking nothing else.
+
+A class 0 head is held back only by a class 1 head that is eligible or has been
+found reached, by a check or by a late flag. If its load in cycle ``h`` is held
+back, a class 1 head of the port is offered by ``h + 3``. A head loaded right after
+its own check is loaded in a class 1 turn, and then the class 1 offer comes by
+``h + 2``. Either way it comes no later than ``t0 + 6``, so with the port ready a
+transfer falls inside the class 0 head's bound. The slowest case is a class 1 fire cancelled by a displacement, and
+it cannot repeat. The displacing head passed its pending test against the input
+of the cycle before the check, and any head that displaces it in turn must be
+later than that input, so it cannot be ahead of it.
+
+The strict priority rule counts a class 1 head installed before ``t - 4`` and
+reached by the input of ``t - 4``. A class 0 transfer in ``t`` needs its offer
+register loaded in ``t - 1``. A class 1 head that was due at install is eligible
+from ``i + 2``. One reached in the cycle after the install is caught by the late
+flag, which is set from ``i + 3``. One reached later, in cycle ``x``, is checked
+by ``x + 2`` and clears the class 1 idle flag by ``x + 3``. Each case blocks the
+load in ``t - 1`` or earlier. When the head is not the earliest of its class, the
+earlier head is reached as well and is caught the same way. After its fire the
+idle flag stays low, because the next head is checked two cycles later.
 
 
 Registers

@@ -1,9 +1,9 @@
 // Egress selection: queue heads, strict-priority offers and accepts
 //
 // Heads arrive on the two install lanes of the head bus, are staged and classified by
-// their own port, and land in its head registers, pending or eligible at once. The watch
-// marks pending heads as local time reaches them. Each port offers the oldest eligible
-// head of each class, class 0 only while class 1 has nothing eligible or due.
+// their own port, and land in its head registers, pending or eligible two cycles later.
+// The watch marks pending heads as local time reaches them. Each port offers the oldest
+// eligible head of each class, class 0 only while class 1 has nothing eligible or due.
 module nat_egress
   import nat_pkg::BUFFER_W;
   import nat_pkg::LENGTH_W;
@@ -127,11 +127,12 @@ module nat_egress
         .now_epoch(power.now_epoch),
         .mark_valid(watch.mark_valid[port]),
         .mark_queue(watch.mark_queue[port]),
-        .class1_check_failed(watch.class1_check_failed[port]),
+        .class1_idle(watch.class1_idle[port]),
         .earliest_valid(watch.earliest_valid[port]),
         .earliest_queue(watch.earliest_queue[port]),
         .earliest_time(watch.earliest_time[port]),
         .earliest_displaced(watch.earliest_displaced[port]),
+        .class1_late(watch.class1_late[port]),
         .head_pending(head_pending[BASE+:QUEUES_PER_PORT]),
         .offer_valid(port_offer_valid),
         .offer_ready(offer_ready[NUM_CLASSES*port+:NUM_CLASSES]),

@@ -1,17 +1,17 @@
-// Head install lane of one port: staging copy, pending test and insertion compares
+// Head install lane of one port: staging copy, registered classification and late test
 //
-// Every port keeps its own registered copy of each install lane, loaded only for
-// installs into its own queues, so the compares below see the port's heads without
-// a mux across ports and each copy of the install time drives only its own port.
-// In the cycle after the install the head is classified as pending or due by the
-// extended time difference, and its time is compared with every head of the port,
-// which gives its row of the port's age matrix.
+// Every port keeps its own copy of each install lane, loaded only for installs into its
+// own queues. In the cycle after the install (C) the head is classified as pending or
+// due and its time is compared with every head of the port, and all of it is registered.
+// In the cycle after that (U) the port writes the flags and the age matrix from those
+// registers, and a class 1 head found pending is tested against local time once more.
 module nat_egress_lane
   import nat_pkg::EPOCH_W;
   import nat_pkg::PENDING_WINDOW;
   import nat_pkg::TIME_W;
   import nat_pkg::epoch_t;
   import nat_pkg::timestamp_t;
+  import nat_pkg::time_at_or_before;
   import nat_pkg::time_before;
   import nat_pkg::time_difference;
   import nat_pkg::width_of;
@@ -36,26 +36,37 @@ module nat_egress_lane
     input timestamp_t [QUEUES_PER_PORT-1:0] head_time,
     input logic [QUEUES_PER_PORT-1:0] head_pending,
     input logic [QUEUES_PER_PORT-1:0] head_class,
+    input logic [QUEUES_PER_PORT-1:0] mark,
 
-    // Staged and classified install
-    output logic lane_valid,
-    output logic [LOCAL_W-1:0] lane_local,
-    output logic lane_class,
-    output logic lane_pending,
-    output timestamp_t lane_time,
-    output logic [QUEUES_PER_PORT-1:0] lane_ahead,
-    output logic lane_earliest
+    // Staged install (cycle C)
+    output logic stage_valid,
+    output logic [LOCAL_W-1:0] stage_local,
+    output logic stage_class,
+    output timestamp_t stage_time,
+
+    // Classified install (cycle U)
+    output logic result_valid,
+    output logic [LOCAL_W-1:0] result_local,
+    output logic result_class,
+    output logic result_pending,
+    output logic [QUEUES_PER_PORT-1:0] result_ahead,
+    output timestamp_t result_time,
+    output logic result_first,
+
+    // Class 1 head found pending in C and reached by the local time of U
+    output logic late
 );
 
   localparam int unsigned STAGE_FLOPS = LOCAL_W + 1 + TIME_W + EPOCH_W;
+  localparam int unsigned RESULT_FLOPS = LOCAL_W + 2 + QUEUES_PER_PORT;
 
   // Staging register
   epoch_t stage_epoch;
   logic   stage_clk;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) lane_valid <= 1'b0;
-    else lane_valid <= install_valid;
+    if (!rst_n) stage_valid <= 1'b0;
+    else stage_valid <= install_valid;
   end
 
   nat_clock_gate #(
@@ -69,9 +80,9 @@ module nat_egress_lane
 
   always_ff @(posedge stage_clk) begin
     if (install_valid) begin
-      lane_local  <= install_local;
-      lane_class  <= install_class;
-      lane_time   <= install_time;
+      stage_local <= install_local;
+      stage_class <= install_class;
+      stage_time  <= install_time;
       stage_epoch <= install_epoch;
     end
   end
@@ -81,15 +92,16 @@ module nat_egress_lane
   logic time_borrow;
   timestamp_t time_ahead;
   logic epoch_match;
+  logic pending;
 
-  assign {time_borrow, time_ahead} = time_difference(lane_time, now);
+  assign {time_borrow, time_ahead} = time_difference(stage_time, now);
   assign epoch_match = time_borrow ? (stage_epoch == epoch_t'(now_epoch + 1'b1))
       : (stage_epoch == now_epoch);
-  assign lane_pending = epoch_match && (time_ahead != '0) && (time_ahead <= PENDING_WINDOW);
+  assign pending = epoch_match && (time_ahead != '0) && (time_ahead <= PENDING_WINDOW);
 
   // Insertion compares against the port's heads. Pending times all lie within 2^45 of
   // local time, so the modular order is exact among them.
-  logic [QUEUES_PER_PORT-1:0] blocked;
+  logic [QUEUES_PER_PORT-1:0] ahead;
 
   for (genvar slot = 0; slot < QUEUES_PER_PORT; slot++) begin : g_slot
     logic earlier;
@@ -97,24 +109,70 @@ module nat_egress_lane
     logic tie_won;
     logic lower_queue;
 
-    assign earlier = time_before(lane_time, head_time[slot]);
-    assign equal   = head_time[slot] == lane_time;
+    assign earlier = time_before(stage_time, head_time[slot]);
+    assign equal   = head_time[slot] == stage_time;
 
     // Ties go to class 1, then to the lower queue
     if (slot == 0) begin : g_first
       assign lower_queue = 1'b0;
     end else begin : g_other
-      assign lower_queue = lane_local < LOCAL_W'(slot);
+      assign lower_queue = stage_local < LOCAL_W'(slot);
     end
 
-    assign tie_won = (lane_class && !head_class[slot])
-        || ((lane_class == head_class[slot]) && lower_queue);
-    assign lane_ahead[slot] = earlier || (equal && tie_won);
-
-    assign blocked[slot] = head_pending[slot] && (head_class[slot] == lane_class)
-        && !lane_ahead[slot] && (lane_local != LOCAL_W'(slot));
+    assign tie_won = (stage_class && !head_class[slot])
+        || ((stage_class == head_class[slot]) && lower_queue);
+    assign ahead[slot] = earlier || (equal && tie_won);
   end
 
-  assign lane_earliest = !(|blocked);
+  // Result register
+  logic result_clk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) result_valid <= 1'b0;
+    else result_valid <= stage_valid;
+  end
+
+  nat_clock_gate #(
+      .FLOPS(RESULT_FLOPS)
+  ) u_result_gate (
+      .clk(clk),
+      .enable(stage_valid),
+      .force_on(gate_force),
+      .gated_clk(result_clk)
+  );
+
+  always_ff @(posedge result_clk) begin
+    if (stage_valid) begin
+      result_local   <= stage_local;
+      result_class   <= stage_class;
+      result_pending <= pending;
+      result_ahead   <= ahead;
+    end
+  end
+
+  // The head register has held the time since the end of C, so we read it there
+  // instead of keeping a copy of our own
+  assign result_time = head_time[result_local];
+
+  // Ahead of every pending head of our class, leaving out a head marked this cycle
+  logic [QUEUES_PER_PORT-1:0] blocked;
+
+  for (genvar slot = 0; slot < QUEUES_PER_PORT; slot++) begin : g_blocked
+    assign blocked[slot] = head_pending[slot] && !mark[slot]
+        && (head_class[slot] == result_class) && !result_ahead[slot]
+        && (result_local != LOCAL_W'(slot));
+  end
+
+  assign result_first = !(|blocked);
+
+  // Late test. Our pending test used the local time of the cycle before C, and the
+  // first watch check can come two cycles after U, which is one cycle too late for
+  // strict priority. At or before is needed: a head reached exactly by the input of
+  // C would otherwise let a class 0 transfer through four cycles later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) late <= 1'b0;
+    else
+      late <= result_valid && result_pending && result_class && time_at_or_before(result_time, now);
+  end
 
 endmodule

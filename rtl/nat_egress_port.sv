@@ -3,8 +3,9 @@
 // Every queue of the port has a head register with a pending and an eligible flag.
 // One age matrix ranks the heads: pending heads by eligibility time, as the install
 // lanes compared them, and eligible heads by the cycle they were marked, lower queue
-// first within a cycle. The matrix gives the watch the earliest pending head of each
-// class and the offer registers the oldest eligible head of each class.
+// first within a cycle. Flags and matrix are written from registered compare results
+// only. The matrix gives the watch the earliest pending head of each class and the
+// offer registers the oldest eligible head of each class.
 module nat_egress_port
   import nat_pkg::BUFFER_W;
   import nat_pkg::LENGTH_W;
@@ -44,11 +45,12 @@ module nat_egress_port
     // Watch
     input logic mark_valid,
     input logic [LOCAL_W-1:0] mark_queue,
-    input logic class1_check_failed,
+    input logic class1_idle,
     output logic [NUM_CLASSES-1:0] earliest_valid,
     output logic [NUM_CLASSES-1:0][LOCAL_W-1:0] earliest_queue,
     output timestamp_t [NUM_CLASSES-1:0] earliest_time,
     output logic [NUM_CLASSES-1:0] earliest_displaced,
+    output logic class1_late,
 
     // Pending flags of the heads
     output logic [QUEUES_PER_PORT-1:0] head_pending,
@@ -66,8 +68,6 @@ module nat_egress_port
   localparam int unsigned PAIRS = QUEUES_PER_PORT * (QUEUES_PER_PORT - 1) >> 1;
   localparam int unsigned HEAD_FLOPS = 1 + BUFFER_W + LENGTH_W + STREAM_W + TIME_W;
   localparam int unsigned OFFER_FLOPS = LOCAL_W + BUFFER_W + LENGTH_W + STREAM_W + TIME_W;
-
-
 
   // Bit of the pair (first, second) in the triangular matrix, first < second
   function automatic int unsigned pair_index(int unsigned first, int unsigned second);
@@ -92,15 +92,21 @@ module nat_egress_port
   buffer_t [QUEUES_PER_PORT-1:0] head_buffer;
   length_t [QUEUES_PER_PORT-1:0] head_length;
   logic [QUEUES_PER_PORT-1:0][STREAM_W-1:0] head_stream;
+  logic [QUEUES_PER_PORT-1:0] mark;
 
   // Install lanes
-  logic [LANES-1:0] lane_hit;
-  logic [LANES-1:0][LOCAL_W-1:0] lane_local;
-  logic [LANES-1:0] lane_class;
-  logic [LANES-1:0] lane_pending;
-  timestamp_t [LANES-1:0] lane_time;
-  logic [LANES-1:0][QUEUES_PER_PORT-1:0] lane_ahead;
-  logic [LANES-1:0] lane_earliest;
+  logic [LANES-1:0] stage_valid;
+  logic [LANES-1:0][LOCAL_W-1:0] stage_local;
+  logic [LANES-1:0] stage_class;
+  timestamp_t [LANES-1:0] stage_time;
+  logic [LANES-1:0] result_valid;
+  logic [LANES-1:0][LOCAL_W-1:0] result_local;
+  logic [LANES-1:0] result_class;
+  logic [LANES-1:0] result_pending;
+  logic [LANES-1:0][QUEUES_PER_PORT-1:0] result_ahead;
+  timestamp_t [LANES-1:0] result_time;
+  logic [LANES-1:0] result_first;
+  logic [LANES-1:0] late;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     nat_egress_lane #(
@@ -119,41 +125,58 @@ module nat_egress_port
         .head_time(head_time),
         .head_pending(head_pending),
         .head_class(head_class),
-        .lane_valid(lane_hit[lane]),
-        .lane_local(lane_local[lane]),
-        .lane_class(lane_class[lane]),
-        .lane_pending(lane_pending[lane]),
-        .lane_time(lane_time[lane]),
-        .lane_ahead(lane_ahead[lane]),
-        .lane_earliest(lane_earliest[lane])
+        .mark(mark),
+        .stage_valid(stage_valid[lane]),
+        .stage_local(stage_local[lane]),
+        .stage_class(stage_class[lane]),
+        .stage_time(stage_time[lane]),
+        .result_valid(result_valid[lane]),
+        .result_local(result_local[lane]),
+        .result_class(result_class[lane]),
+        .result_pending(result_pending[lane]),
+        .result_ahead(result_ahead[lane]),
+        .result_time(result_time[lane]),
+        .result_first(result_first[lane]),
+        .late(late[lane])
     );
   end
 
-  // Order of two heads installed into this port in the same cycle
-  logic lane_first_borrow;
-  logic lane_first_before;
-  logic lane_first_ahead;
+  assign class1_late = |late;
 
-  assign lane_first_borrow = time_below(lane_time[1][TIME_W-2:0], lane_time[0][TIME_W-2:0]);
-  assign lane_first_before = (lane_time[0] != lane_time[1])
-      && !(lane_time[1][TIME_W-1] ^ lane_time[0][TIME_W-1] ^ lane_first_borrow);
-  assign lane_first_ahead = lane_first_before || ((lane_time[0] == lane_time[1])
-      && ((lane_class[0] && !lane_class[1])
-          || ((lane_class[0] == lane_class[1]) && (lane_local[0] < lane_local[1]))));
+  // Order of two heads installed into this port in the same cycle, compared in C
+  logic pair_borrow;
+  logic pair_before;
+  logic pair_first_ahead;
 
-  // A head becomes pending ahead of the earliest one of its class
-  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_displace
-    assign earliest_displaced[class_index] = |(lane_hit & lane_pending & lane_earliest
-        & (class_index == 1 ? lane_class : ~lane_class));
+  assign pair_borrow = time_below(stage_time[1][TIME_W-2:0], stage_time[0][TIME_W-2:0]);
+  assign pair_before = (stage_time[0] != stage_time[1])
+      && !(stage_time[1][TIME_W-1] ^ stage_time[0][TIME_W-1] ^ pair_borrow);
+
+  always_ff @(posedge clk) begin
+    pair_first_ahead <= pair_before || ((stage_time[0] == stage_time[1])
+        && ((stage_class[0] && !stage_class[1])
+            || ((stage_class[0] == stage_class[1]) && (stage_local[0] < stage_local[1]))));
   end
 
-  logic [QUEUES_PER_PORT-1:0][LANES-1:0] install_lane;
-  logic [QUEUES_PER_PORT-1:0] install;
-  logic [QUEUES_PER_PORT-1:0] install_pending;
-  logic [QUEUES_PER_PORT-1:0] mark;
+  // Displacement. When both lanes displace the same class, the pair bit picks one.
+  logic [LANES-1:0] lane_entering;
+  logic [LANES-1:0] lane_displaces;
+  logic both_same_class;
+
+  assign lane_entering = result_valid & result_pending;
+  assign both_same_class = (&lane_entering) && (result_class[0] == result_class[1]);
+  assign lane_displaces[0] = lane_entering[0] && result_first[0]
+      && !(both_same_class && !pair_first_ahead);
+  assign lane_displaces[1] = lane_entering[1] && result_first[1]
+      && !(both_same_class && pair_first_ahead);
+
+  // Head registers. The payload loads at the end of C and the flags at the end of U.
+  logic [QUEUES_PER_PORT-1:0][LANES-1:0] load_lane;
+  logic [QUEUES_PER_PORT-1:0] load;
+  logic [QUEUES_PER_PORT-1:0][LANES-1:0] update_lane;
+  logic [QUEUES_PER_PORT-1:0] update_pending;
   logic [QUEUES_PER_PORT-1:0] become_eligible;
 
-  // Head registers
   for (genvar slot = 0; slot < QUEUES_PER_PORT; slot++) begin : g_head
     logic head_clk;
     logic from_second;
@@ -164,21 +187,22 @@ module nat_egress_port
     timestamp_t time_held;
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      assign install_lane[slot][lane] = lane_hit[lane] && (lane_local[lane] == LOCAL_W'(slot));
+      assign load_lane[slot][lane] = stage_valid[lane] && (stage_local[lane] == LOCAL_W'(slot));
+      assign update_lane[slot][lane] = result_valid[lane] && (result_local[lane] == LOCAL_W'(slot));
     end
 
-    assign install[slot] = |install_lane[slot];
-    assign install_pending[slot] = |(install_lane[slot] & lane_pending);
+    assign load[slot] = |load_lane[slot];
+    assign from_second = load_lane[slot][1];
     assign mark[slot] = mark_valid && (mark_queue == LOCAL_W'(slot));
-    assign become_eligible[slot] = (install[slot] && !install_pending[slot]) || mark[slot];
-    assign from_second = install_lane[slot][1];
+    assign update_pending[slot] = |(update_lane[slot] & result_pending);
+    assign become_eligible[slot] = |(update_lane[slot] & ~result_pending) || mark[slot];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         head_pending[slot]  <= 1'b0;
         head_eligible[slot] <= 1'b0;
       end else begin
-        head_pending[slot]  <= install_pending[slot] || (head_pending[slot] && !mark[slot]);
+        head_pending[slot]  <= update_pending[slot] || (head_pending[slot] && !mark[slot]);
         head_eligible[slot] <= become_eligible[slot] || (head_eligible[slot] && !accept[slot]);
       end
     end
@@ -187,18 +211,18 @@ module nat_egress_port
         .FLOPS(HEAD_FLOPS)
     ) u_head_gate (
         .clk(clk),
-        .enable(install[slot]),
+        .enable(load[slot]),
         .force_on(gate_force),
         .gated_clk(head_clk)
     );
 
     always_ff @(posedge head_clk) begin
-      if (install[slot]) begin
-        class_held  <= lane_class[from_second];
+      if (load[slot]) begin
+        class_held  <= stage_class[from_second];
         buffer_held <= lane_buffer[from_second];
         length_held <= lane_length[from_second];
         stream_held <= lane_stream[from_second];
-        time_held   <= lane_time[from_second];
+        time_held   <= stage_time[from_second];
       end
     end
 
@@ -209,66 +233,44 @@ module nat_egress_port
     assign head_time[slot]   = time_held;
   end
 
-  // Age matrix. A head that changes state rewrites its pairs, and a pair of heads
-  // that change together is settled by the lane compare or by queue index. The
-  // pending flags of the lanes come last out of the install compare, so the update
-  // is formed for each of their four values and picked by them at the end.
-  localparam int unsigned CASES = 1 << LANES;
-
+  // Age matrix. A head that changes state in U rewrites its pairs, and a pair of
+  // heads that change together is settled by the pair bit or by queue index.
   logic [PAIRS-1:0] order;
   logic [PAIRS-1:0] order_next;
-  logic [CASES-1:0][PAIRS-1:0] order_case;
-  logic [LANES-1:0] order_pick;
   logic order_load;
   logic order_clk;
   logic [QUEUES_PER_PORT-1:0][QUEUES_PER_PORT-1:0] behind;
 
-  for (genvar pending_case = 0; pending_case < CASES; pending_case++) begin : g_case
-    logic [QUEUES_PER_PORT-1:0] case_pending;
-    logic [QUEUES_PER_PORT-1:0] case_eligible;
+  for (genvar first = 0; first < QUEUES_PER_PORT; first++) begin : g_next_row
+    for (genvar second = first + 1; second < QUEUES_PER_PORT; second++) begin : g_pair
+      localparam int unsigned PAIR = pair_index(first, second);
+      logic first_by_lane;
+      logic second_by_lane;
 
-    for (genvar slot = 0; slot < QUEUES_PER_PORT; slot++) begin : g_slot
-      assign case_pending[slot]  = |(install_lane[slot] & LANES'(pending_case));
-      assign case_eligible[slot] = (install[slot] && !case_pending[slot]) || mark[slot];
-    end
+      assign first_by_lane = update_lane[first][1] ? result_ahead[1][second]
+          : result_ahead[0][second];
+      assign second_by_lane = update_lane[second][1] ? result_ahead[1][first]
+          : result_ahead[0][first];
 
-    for (genvar first = 0; first < QUEUES_PER_PORT; first++) begin : g_row
-      for (genvar second = first + 1; second < QUEUES_PER_PORT; second++) begin : g_pair
-        localparam int unsigned PAIR = pair_index(first, second);
-        logic first_by_lane;
-        logic second_by_lane;
-
-        assign first_by_lane = install_lane[first][1] ? lane_ahead[1][second]
-            : lane_ahead[0][second];
-        assign second_by_lane = install_lane[second][1] ? lane_ahead[1][first]
-            : lane_ahead[0][first];
-
-        always_comb begin
-          if (case_pending[first] && case_pending[second]) begin
-            order_case[pending_case][PAIR] = install_lane[first][0] ? lane_first_ahead
-                : !lane_first_ahead;
-          end else if (case_pending[first]) begin
-            order_case[pending_case][PAIR] = first_by_lane;
-          end else if (case_pending[second]) begin
-            order_case[pending_case][PAIR] = !second_by_lane;
-          end else if (case_eligible[first] && case_eligible[second]) begin
-            order_case[pending_case][PAIR] = 1'b1;
-          end else if (case_eligible[first]) begin
-            order_case[pending_case][PAIR] = !head_eligible[second];
-          end else if (case_eligible[second]) begin
-            order_case[pending_case][PAIR] = head_eligible[first];
-          end else begin
-            order_case[pending_case][PAIR] = order[PAIR];
-          end
+      always_comb begin
+        if (update_pending[first] && update_pending[second]) begin
+          order_next[PAIR] = update_lane[first][0] ? pair_first_ahead : !pair_first_ahead;
+        end else if (update_pending[first]) begin
+          order_next[PAIR] = first_by_lane;
+        end else if (update_pending[second]) begin
+          order_next[PAIR] = !second_by_lane;
+        end else if (become_eligible[first] && become_eligible[second]) begin
+          order_next[PAIR] = 1'b1;
+        end else if (become_eligible[first]) begin
+          order_next[PAIR] = !head_eligible[second];
+        end else if (become_eligible[second]) begin
+          order_next[PAIR] = head_eligible[first];
+        end else begin
+          order_next[PAIR] = order[PAIR];
         end
       end
     end
   end
-
-  // Lanes without an install give no pending flag, which also keeps an unloaded
-  // lane register out of the pick
-  assign order_pick = lane_hit & lane_pending;
-  assign order_next = order_case[order_pick];
 
   for (genvar first = 0; first < QUEUES_PER_PORT; first++) begin : g_row
     for (genvar second = 0; second < QUEUES_PER_PORT; second++) begin : g_column
@@ -282,8 +284,8 @@ module nat_egress_port
     end
   end
 
-  // Every install or mark changes the state of a head
-  assign order_load = (|lane_hit) || mark_valid;
+  // Every classified install or mark changes the state of a head
+  assign order_load = (|result_valid) || mark_valid;
 
   nat_clock_gate #(
       .FLOPS(PAIRS)
@@ -298,17 +300,24 @@ module nat_egress_port
     if (order_load) order <= order_next;
   end
 
-  // Earliest pending and oldest eligible head of each class
+  // Earliest pending head of each class for the watch, and the offers
   logic [NUM_CLASSES-1:0] select_valid;
   logic [NUM_CLASSES-1:0][LOCAL_W-1:0] select_queue;
   logic [NUM_CLASSES-1:0] transfer;
   logic [NUM_CLASSES-1:0][LOCAL_W-1:0] offer_queue;
+  logic [NUM_CLASSES-1:0] any_ready;
+  logic [NUM_CLASSES-1:0] any_becoming;
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
     logic [QUEUES_PER_PORT-1:0] waiting;
     logic [QUEUES_PER_PORT-1:0] first_waiting;
     logic [QUEUES_PER_PORT-1:0] ready;
     logic [QUEUES_PER_PORT-1:0] oldest_ready;
+    logic [QUEUES_PER_PORT-1:0] becoming;
+    logic [QUEUES_PER_PORT-1:0] lowest_becoming;
+    logic [QUEUES_PER_PORT-1:0] chosen;
+    logic [LANES-1:0] displacing;
+    logic from_second;
     logic allowed;
     logic offer_held;
     logic offer_next;
@@ -325,12 +334,26 @@ module nat_egress_port
     timestamp_t select_time;
     timestamp_t waiting_time;
 
+    // A head marked this cycle is left out, so the watch can rearm the class at once
     for (genvar slot = 0; slot < QUEUES_PER_PORT; slot++) begin : g_slot
-      assign waiting[slot] = head_pending[slot] && (head_class[slot] == 1'(class_index));
+      assign waiting[slot] = head_pending[slot] && !mark[slot]
+          && (head_class[slot] == 1'(class_index));
       assign ready[slot] = head_eligible[slot] && (head_class[slot] == 1'(class_index));
+      assign becoming[slot] = become_eligible[slot] && (head_class[slot] == 1'(class_index));
       assign first_waiting[slot] = waiting[slot] && !(|(waiting & behind[slot]));
       assign oldest_ready[slot] = ready[slot] && !(|(ready & behind[slot]));
+      if (slot == 0) begin : g_lowest
+        assign lowest_becoming[slot] = becoming[slot];
+      end else begin : g_above
+        assign lowest_becoming[slot] = becoming[slot] && !(|becoming[slot-1:0]);
+      end
     end
+
+    // Heads becoming eligible are younger than every eligible head of the class, so
+    // they are taken only when the class has none
+    assign any_ready[class_index] = |ready;
+    assign any_becoming[class_index] = |becoming;
+    assign chosen = any_ready[class_index] ? oldest_ready : lowest_becoming;
 
     always_comb begin
       waiting_time  = '0;
@@ -340,7 +363,7 @@ module nat_egress_port
       select_time   = '0;
       for (int unsigned slot = 0; slot < QUEUES_PER_PORT; slot++) begin
         if (first_waiting[slot]) waiting_time |= head_time[slot];
-        if (oldest_ready[slot]) begin
+        if (chosen[slot]) begin
           select_buffer |= head_buffer[slot];
           select_length |= head_length[slot];
           select_stream |= head_stream[slot];
@@ -349,15 +372,23 @@ module nat_egress_port
       end
     end
 
-    assign earliest_valid[class_index] = |waiting;
-    assign earliest_queue[class_index] = encode(first_waiting);
-    assign earliest_time[class_index]  = waiting_time;
-    assign select_valid[class_index]   = |ready;
-    assign select_queue[class_index]   = encode(oldest_ready);
+    // Head to arm: a displacing lane, else the earliest pending head
+    assign displacing = lane_displaces & (class_index == 1 ? result_class : ~result_class);
+    assign from_second = displacing[1];
+    assign earliest_displaced[class_index] = |displacing;
+    assign earliest_valid[class_index] = (|displacing) || (|waiting);
+    assign earliest_queue[class_index] = (|displacing) ? result_local[from_second] : encode(
+        first_waiting
+    );
+    assign earliest_time[class_index] = (|displacing) ? result_time[from_second] : waiting_time;
 
-    // Class 0 waits for an idle class 1 and a failed class 1 check
+    assign select_valid[class_index] = any_ready[class_index] || any_becoming[class_index];
+    assign select_queue[class_index] = encode(chosen);
+
+    // Class 0 needs an idle class 1 and no late class 1 install. Every term is a flop
+    // or decoded from one.
     if (class_index == 0) begin : g_low
-      assign allowed = !select_valid[1] && class1_check_failed;
+      assign allowed = class1_idle && !class1_late && !any_ready[1] && !any_becoming[1];
     end else begin : g_high
       assign allowed = 1'b1;
     end

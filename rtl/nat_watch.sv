@@ -1,10 +1,9 @@
 // Eligibility watch: armed times of the earliest pending heads, one comparator per port
 //
-// Each port keeps one armed head per class, loaded from the age matrix when the
-// earliest pending head of that class changes. The port's single comparator checks
-// class 1 and class 0 in alternate cycles and marks the armed head once local time
-// has reached it. A fire, or a head entering ahead of the armed one, clears the valid
-// bit until the matrix shows the new earliest head, so a fired time marks nothing else.
+// Each port keeps one armed head per class. A head that enters ahead of the armed one
+// replaces it at once, and a clear valid bit reloads from the earliest pending head.
+// The port's single comparator checks class 1 and class 0 in alternate cycles, and a
+// reached head is registered as the port's fire, which marks it in the next cycle.
 module nat_watch
   import nat_pkg::NUM_CLASSES;
   import nat_pkg::TIME_W;
@@ -22,9 +21,6 @@ module nat_watch
     nat_power_if.unit power
 );
 
-
-
-
   // Class checked this cycle, shared by all ports
   logic check_class;
 
@@ -36,61 +32,81 @@ module nat_watch
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] armed_valid;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][LOCAL_W-1:0] armed_queue;
   timestamp_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] armed_time;
+  logic [NUM_PORTS-1:0] reached;
+  logic [NUM_PORTS-1:0] fire;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic [NUM_CLASSES-1:0] changed;
-    logic [NUM_CLASSES-1:0] load;
-    timestamp_t compare_time;
-    logic reached;
-    logic fire;
-    logic class1_failed_last;
+    logic mark_held;
+    logic [LOCAL_W-1:0] mark_queue_held;
+    logic idle_held;
 
-    // Comparator
-    assign compare_time = armed_time[port][check_class];
-    assign reached = nat_pkg::time_at_or_before(compare_time, power.now);
-    assign fire = armed_valid[port][check_class] && reached;
+    // Comparator. A head displacing the checked class in this cycle passed its pending
+    // test against an older local time, so it may be ahead of the armed head and already
+    // due. The fire is dropped and the new head is checked in the next turn.
+    assign reached[port] = nat_pkg::time_at_or_before(armed_time[port][check_class], power.now);
+    assign fire[port] = armed_valid[port][check_class] && reached[port]
+        && !watch.earliest_displaced[port][check_class];
 
-    assign watch.mark_valid[port] = fire;
-    assign watch.mark_queue[port] = armed_queue[port][check_class];
-
-    // Strict priority needs the outcome of the latest class 1 check
     always_ff @(posedge clk) begin
-      if (!rst_n) class1_failed_last <= 1'b1;
-      else if (check_class) class1_failed_last <= !fire;
+      if (!rst_n) mark_held <= 1'b0;
+      else mark_held <= fire[port];
     end
 
-    assign watch.class1_check_failed[port] = check_class ? !fire : class1_failed_last;
+    always_ff @(posedge clk) begin
+      if (fire[port]) mark_queue_held <= armed_queue[port][check_class];
+    end
+
+    assign watch.mark_valid[port] = mark_held;
+    assign watch.mark_queue[port] = mark_queue_held;
+
+    // Class 1 idle flag. A cancelled fire still clears it, because the head that
+    // displaced a reached armed head is reached as well.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        idle_held <= 1'b1;
+      end else if (watch.class1_late[port]) begin
+        idle_held <= 1'b0;
+      end else if (check_class) begin
+        idle_held <= (armed_valid[port][1] && !reached[port]) || !watch.earliest_valid[port][1];
+      end
+    end
+
+    assign watch.class1_idle[port] = idle_held;
 
     // Armed heads
     for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
       logic armed_clk;
       logic valid_held;
+      logic fired;
+      logic displaced;
+      logic load;
       logic [LOCAL_W-1:0] queue_held;
       timestamp_t time_held;
 
-      assign changed[class_index] = watch.earliest_displaced[port][class_index]
-          || (fire && (check_class == 1'(class_index)));
+      assign fired = fire[port] && (check_class == 1'(class_index));
+      assign displaced = watch.earliest_displaced[port][class_index];
+      assign load = displaced || (!valid_held && watch.earliest_valid[port][class_index]);
 
-      // The valid bit falls only when the earliest head changes, and while it is set
-      // the armed head equals the earliest one, so a load is needed only while it is clear.
-      assign load[class_index] = !valid_held && watch.earliest_valid[port][class_index];
-
+      // While the valid bit is set the armed head is the earliest pending head, so only
+      // a fire or a displacement changes it
       always_ff @(posedge clk) begin
         if (!rst_n) valid_held <= 1'b0;
-        else valid_held <= watch.earliest_valid[port][class_index] && !changed[class_index];
+        else if (displaced) valid_held <= 1'b1;
+        else if (valid_held) valid_held <= !fired;
+        else valid_held <= watch.earliest_valid[port][class_index];
       end
 
       nat_clock_gate #(
           .FLOPS(ARMED_FLOPS)
       ) u_armed_gate (
           .clk(clk),
-          .enable(load[class_index]),
+          .enable(load),
           .force_on(power.gate_force),
           .gated_clk(armed_clk)
       );
 
       always_ff @(posedge armed_clk) begin
-        if (load[class_index]) begin
+        if (load) begin
           queue_held <= watch.earliest_queue[port][class_index];
           time_held  <= watch.earliest_time[port][class_index];
         end

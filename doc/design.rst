@@ -370,15 +370,17 @@ it I, and the two after it C and U.
      - The lane takes the difference of ``{epoch, time}`` and ``{now_epoch, now}``
        and compares its time with every head of the port, ties going to class 1
        and then to the lower queue. When both lanes install into the port, the
-       two times are also compared with each other. The pending flag, the 16
-       ahead bits and the lane pair bit are registered in the lane's result
-       register with the queue, class and time. The head register of the queue
-       loads time, class and payload at the end of C, with both flags still clear.
+       two times are also compared with each other. The pending flag and the 16
+       ahead bits are registered in the lane's result register with the queue and
+       class, and the lane pair bit in a register of the port. The head register
+       of the queue loads time, class and payload at the end of C, with both flags
+       still clear.
    * - U
      - The head's flag is written from the registered pending bit, and the age
        matrix takes its new pairs from the registered ahead bits. A pending head
        that enters ahead of the earliest one of its class is armed. A due head
-       can be selected into the offer register.
+       can be selected into the offer register. A class 1 head found pending is
+       compared with ``now`` once more for the late flag.
 
 The head is pending when the difference lies in (0, 2^44 + 2^40], which covers
 every time the scheduler can assign, and due otherwise. Only a zero epoch
@@ -390,12 +392,32 @@ cycle cannot see each other in the head registers, which is what the lane pair
 compare is for. From the end of C to the end of U the head has neither flag set,
 so neither selection nor the watch can see it.
 
-For a class 1 head found pending in C, the lane also compares its registered time
-with ``now`` in U and registers the result as the late flag. Its pending test used
-the local time of the cycle before C, so local time may have passed it during C.
-Its first watch compare can be two cycles after U, and without the late flag the
-class 0 gate would hear of the head one cycle too late for the strict priority
-rule of the interface specification.
+The result register keeps no time of its own. In U the head register already
+holds the installed time, so the lane reads it there through a 16-way mux on its
+registered queue index, for the armed copy and for the late compare. That mux
+feeds a register in both cases and has most of the cycle to itself.
+
+Late flag
+---------
+
+For a class 1 head found pending in C, the lane compares the time with ``now``
+again in U and registers the result as the late flag, which is set in the cycle
+after U. The pending test used the local time of the cycle before C, so local
+time may have reached the head during C. The head's first watch check can be two
+cycles after U, and without the late flag the class 0 gate would hear of the head
+one cycle too late for the strict priority rule of the interface specification.
+
+The late compare is part of install classification, like the pending test
+before it, and is not a second watch comparator. It only ever sees the head that
+the lane has just installed, and it never marks anything. A set late flag blocks
+the class 0 load of its cycle and clears the class 1 idle flag of the watch. The
+head itself is still marked by the watch.
+
+The compare must be at or before. A head reached exactly by the input of C
+(``E`` equal to the input of ``i + 1``) counts for the strict priority rule from a
+class 0 transfer in ``i + 5``. Its first check can come in ``i + 4``, whose result
+only reaches the class 0 gate in ``i + 5``, too late for the load in ``i + 4``.
+A strictly-before compare would let that head through.
 
 Age matrix
 ----------
@@ -439,7 +461,7 @@ in two cases.
   of the class from the matrix, again leaving out a head marked in the same cycle.
 
 Leaving out the marked head lets the class reload in ``c + 1``, the cycle of the
-fire, so it is armed again for its next turn in ``c + 2``. Heads of one class that
+mark, so it is armed again for its next turn in ``c + 2``. Heads of one class that
 fall due together are therefore marked every second cycle. A set valid bit always
 means that the armed head is the earliest pending head of its class, and a time
 that has fired can never mark a second head.
@@ -451,13 +473,16 @@ Offers and strict priority
 --------------------------
 
 Each port and class has an offer register. It loads the oldest eligible head of
-its class. If the class has no eligible head, it loads the head that becomes
-eligible in this cycle, by a mark or by a due install, the lower queue first when
-there are several. A head that becomes eligible is younger than every eligible
-head of its class, so this is the choice the matrix would make a cycle later.
-Offers are not sticky. When an offer is taken, the head's eligible flag is cleared
-at once, its offer is idle in the next cycle and the queue's bit goes into the
-pending-dequeue mask.
+its class. If no head of the class has its eligible flag set, it loads a head that
+becomes eligible in this cycle, by a mark or by a due install, the lower queue
+first when there are several. A head that becomes eligible is younger than every
+eligible head of its class, so this is the choice the matrix would make a cycle
+later. The bypass looks at the eligible flags as they are, an accepted head
+included. Looking at the heads left after the accept instead would reload the
+offer in the cycle of its transfer and keep it valid in the next. Offers are not
+sticky. When an offer is taken, the head's eligible flag is cleared at once, its
+offer is idle in the next cycle and the queue's bit goes into the pending-dequeue
+mask.
 
 Class 1 wins. The watch keeps a class 1 idle flag per port. It is written at
 every class 1 check, and is set only when the armed class 1 head was valid and not
@@ -468,6 +493,59 @@ displaced it is reached too. A class 0 head is loaded into its offer register on
 when the class 1 idle flag is set, no late flag is set, and the port has no
 class 1 head that is eligible or becoming eligible. Every term of this gate
 comes from a flop.
+
+The idle flag reaches the gate a cycle after its check. In the cycle of a check
+that finds a class 1 head reached, the gate still sees the flag of the check
+before, so a class 0 head can be loaded there and taken in the next cycle. That
+head was not yet reached at the earlier check, so the transfer is one the strict
+priority rule allows, and the class 1 head is offered right after it.
+
+Registers added for the registered compares
+-------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 12 14 36
+
+   * - Register
+     - Bits
+     - Count
+     - Reset
+   * - Lane result valid
+     - 1
+     - 16
+     - clear
+   * - Lane result pending, ahead bits, queue and class
+     - 22
+     - 16
+     - none, read only while valid
+   * - Lane late flag
+     - 1
+     - 16
+     - clear
+   * - Lane pair bit
+     - 1
+     - 8
+     - none, read only with both results valid
+   * - Fire (mark valid)
+     - 1
+     - 8
+     - clear
+   * - Fire queue
+     - 4
+     - 8
+     - none, read only with the fire
+   * - Class 1 idle flag
+     - 1
+     - 8
+     - set
+
+That is 440 flops for the eight ports. The class 1 idle flag replaces the
+register that held the outcome of the latest class 1 check, so the count grows by
+432. The result register reads its time from the head register instead of
+keeping 48 bits per lane, which would have added another 768. The result
+register is clock-gated on its load, so at the power measurement's load it adds
+almost nothing to the active flop-cycles.
 
 Events that meet on one port
 ----------------------------
@@ -550,20 +628,30 @@ found reached, by a check or by a late flag. If its load in cycle ``h`` is held
 back, a class 1 head of the port is offered by ``h + 3``. A head loaded right after
 its own check is loaded in a class 1 turn, and then the class 1 offer comes by
 ``h + 2``. Either way it comes no later than ``t0 + 6``, so with the port ready a
-transfer falls inside the class 0 head's bound. The slowest case is a class 1 fire cancelled by a displacement, and
-it cannot repeat. The displacing head passed its pending test against the input
-of the cycle before the check, and any head that displaces it in turn must be
-later than that input, so it cannot be ahead of it.
+transfer falls inside the class 0 head's bound. One case has no cycle to spare. A
+class 0 head that displaced the armed head of its class and cancelled its fire is
+marked at ``t0 + 4``. If a class 1 head blocks its load there, the class 1 offer
+comes at exactly ``t0 + 6``. This slowest case cannot repeat. The displacing head
+passed its pending test against the input of the cycle before the check, and any
+head that displaces it in turn must be later than that input, so it cannot be
+ahead of it.
 
 The strict priority rule counts a class 1 head installed before ``t - 4`` and
 reached by the input of ``t - 4``. A class 0 transfer in ``t`` needs its offer
-register loaded in ``t - 1``. A class 1 head that was due at install is eligible
-from ``i + 2``. One reached in the cycle after the install is caught by the late
-flag, which is set from ``i + 3``. One reached later, in cycle ``x``, is checked
-by ``x + 2`` and clears the class 1 idle flag by ``x + 3``. Each case blocks the
-load in ``t - 1`` or earlier. When the head is not the earliest of its class, the
-earlier head is reached as well and is caught the same way. After its fire the
-idle flag stays low, because the next head is checked two cycles later.
+register loaded in ``t - 1``. Take a class 1 head installed in ``i``, so
+``t - 1`` is ``i + 4`` or later.
+
+* Due at install. Its eligible flag is set from ``i + 3``, and in ``i + 2`` it
+  blocks the load as a head becoming eligible.
+* Reached by the input of ``i + 1``. The late flag is set in ``i + 3`` and
+  clears the idle flag from ``i + 4`` on.
+* Reached by the input of ``x``, ``x`` at or after ``i + 2``. It is checked by
+  ``x + 2``, which clears the idle flag by ``x + 3``, and ``t - 1`` is at least
+  ``x + 3``.
+
+When the head is not the earliest of its class, the earlier head is reached as
+well and is caught the same way. After its fire the idle flag stays low, because
+the next head is checked two cycles later, and the mark makes the head eligible.
 
 
 Registers

@@ -163,3 +163,66 @@ Second review
      - medium
      - When ``8 * length == burst`` the term ``L - e2f`` is taken as zero.
      - ``burst_long_rate``
+
+Registered compares in watch and egress
+=======================================
+
+Registering every 48-bit compare of egress selection and the watch changed the
+architecture, so the design of that change was reviewed on paper before it was
+built. No finding broke age order, the strict priority rule, the release bound
+or the rule that nothing is offered early.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ER-1
+     - The watch assertions keep the old timing. A class 1 check in ``c`` reaches
+       the armed head and the mark follows in ``c + 1``, when the comparator
+       checks class 0, so the mark is compared with the class 0 armed head. The
+       class 1 check outcome is compared with a class 0 mark, and the armed head
+       differs from the offered head in every displacement cycle.
+     - medium
+     - The assertions were rewritten for the registered fire. A mark is checked
+       against the armed head and local time of the cycle before, the valid bit
+       must be clear after a fire that was not cancelled, the idle flag rule is an
+       assertion of its own, and the armed head is compared with the matrix's
+       earliest head outside displacement cycles.
+     - ``watch_displace_cancel``, ``precision``, ``heads_together``
+   * - ER-2
+     - A class 1 check in ``c - 2`` finds A not reached and the check in ``c``
+       reaches it. In ``c`` the class 0 gate still sees the idle flag set, so a
+       class 0 head is offered and taken in ``c + 1``. The interface
+       specification said a class 0 offer needs the latest class 1 check to have
+       found nothing due, and the lag argument said a due class 1 head was
+       eligible from ``i + 2``.
+     - low
+     - The Strict priority section of the interface specification says which
+       check holds class 0 back and from when. The lag argument gives the
+       eligible flag from ``i + 3`` and the block in ``i + 2`` from the becoming
+       eligible term.
+     - ``class0_behind_class1_lag``
+   * - ER-3
+     - The late flag adds a 48-bit compare against local time per lane and port,
+       outside the watch's one comparator per port. A strictly-before compare
+       would let a head reached exactly by the input of ``i + 1`` through, and a
+       class 0 transfer in ``i + 5`` would break the strict priority rule.
+     - low
+     - The compare stays in the lane as part of install classification, at or
+       before, and the design explains why. It only sees the head just
+       installed and never marks.
+     - ``class1_late_install``
+   * - ER-4
+     - The cost left out the result registers, about 1,150 flops over eight ports,
+       and their 48 time bits repeat what the head register holds from the end
+       of C.
+     - low
+     - The result register reads the time from the head register by its queue
+       index. The design lists the added registers and their reset values, 440
+       flops, and the power figure was measured again.
+     - ``make synth``, ``power_10pct``

@@ -666,9 +666,17 @@ Strict priority
 
 Class 1 is served before class 0 on each port. The block keeps the earliest
 pending head of each port and class and checks the two classes in alternate
-cycles with one comparator per port. A class 0 offer is made only in cycles where
-the latest class 1 check of its port found nothing due, and never while the port
-has an eligible class 1 head.
+cycles with one comparator per port. A class 0 offer is valid in a cycle only if,
+in the cycle before, the port had no class 1 head eligible or becoming eligible,
+no class 1 install had just been found already reached, and the latest class 1
+check made two or more cycles earlier had found nothing due. A check in cycle
+``c`` that finds a class 1 head due therefore holds class 0 back from ``c + 2`` on,
+and a class 0 offer can still be valid, and taken, in ``c + 1``. The lag of four
+cycles in the rule below allows for that.
+
+Class 0 never holds back class 1. For a class 1 head, the release bound also
+holds when class 0 is not ready or class 0 transfers happen, provided that class 1
+is ready and no class 1 transfer happens.
 
 The rule that verification checks is this. A class 0 transfer on port ``p`` in
 cycle ``t`` never happens while

@@ -903,6 +903,487 @@ task automatic test_power_10pct();
   drain(0);
 endtask
 
+// Both class readies of one port
+function automatic void egress_set_class_enable(int unsigned p, bit [NUM_CLASSES-1:0] enable);
+  case (p)
+    0: port[0].bfm.class_enable = enable;
+    1: port[1].bfm.class_enable = enable;
+    2: port[2].bfm.class_enable = enable;
+    3: port[3].bfm.class_enable = enable;
+    4: port[4].bfm.class_enable = enable;
+    5: port[5].bfm.class_enable = enable;
+    6: port[6].bfm.class_enable = enable;
+    default: port[7].bfm.class_enable = enable;
+  endcase
+endfunction
+
+// Waits on falling edges for the install of a queue on the head bus and returns in the
+// install cycle, or with lane -1
+task automatic egress_wait_install(int unsigned queue, int unsigned limit, output int lane);
+  lane = -1;
+  for (int unsigned waited = 0; waited < limit && lane < 0; waited++) begin
+    to_negedge();
+    for (int l = 0; l < HEAD_LANES; l++) begin
+      if (dut.head_bus.install_valid[l] && int'(dut.head_bus.install_queue[l]) == queue) lane = l;
+    end
+  end
+endtask
+
+// Called on a falling edge with local time held: the input of the next cycle is target
+task automatic egress_jump_time(longint unsigned target);
+  if (target < now_ext || target - now_ext >= 64'd1 << 40) begin
+    tb_error($sformatf("time jump from 0x%0h to 0x%0h out of range", now_ext, target));
+    return;
+  end
+  time_boost <= target - now_ext;
+  @(posedge clk);
+  time_boost <= 0;
+endtask
+
+// Transfers of the observed port before a cycle, on one class
+function automatic int egress_transfers_between(bit cls, longint unsigned first,
+                                                longint unsigned last);
+  int count = 0;
+  foreach (egress_log[i]) begin
+    if (egress_log[i].cls == cls && egress_log[i].cycle >= first && egress_log[i].cycle <= last)
+      count++;
+  end
+  return count;
+endfunction
+
+// Strict priority by the rule of the specification, for one class 1 head of the
+// observed port that is transferred at index later
+function automatic void egress_check_lag(string label, longint unsigned install,
+                                         longint unsigned eligibility, int later);
+  foreach (egress_log[i]) begin
+    longint unsigned t;
+    t = egress_log[i].cycle;
+    if (egress_log[i].cls || (later >= 0 && t >= egress_log[later].cycle)) continue;
+    if (t < EGRESS_PRIORITY_LAG + 1 || !egress_local_time.exists(t - EGRESS_PRIORITY_LAG)) continue;
+    if (install < t - EGRESS_PRIORITY_LAG &&
+        eligibility <= egress_local_time[t-EGRESS_PRIORITY_LAG])
+      tb_error($sformatf(
+               "%s: class 0 transfer in cycle %0d, class 1 head installed in %0d due by %0d",
+               label,
+               t,
+               install,
+               egress_crossing(
+                   eligibility
+               )
+               ));
+  end
+endfunction
+
+// Distinct keys of one class
+function automatic void egress_pick_class(int unsigned count, bit cls, ref int unsigned keys[$]);
+  int unsigned all[$];
+  for (int unsigned key = cls; key < QUEUES_PER_PORT; key += NUM_CLASSES) all.push_back(key);
+  all.shuffle();
+  keys = all[0:count-1];
+endfunction
+
+// Wait until a port has both readies high and has been quiet for a while
+task automatic egress_wait_quiet(int unsigned port_index, string label);
+  bit quiet;
+  longint unsigned since;
+  quiet = 1'b0;
+  since = cycle;
+  for (int waited = 0; waited < 20000 && !quiet; waited++) begin
+    @(posedge clk);
+    quiet = offer_ready[port_index*NUM_CLASSES] && offer_ready[port_index*NUM_CLASSES+1] &&
+        cycle > since + 100;
+  end
+  if (!quiet) tb_error($sformatf("%s: port %0d not ready", label, port_index));
+endtask
+
+// A pending head Y enters ahead of the armed head A of its class, and local time passes
+// both between Y's install cycle i and i + 1. Y must go first, within the release bound
+// counted from i + 1, and A after it. Y is installed into an empty queue on lane 1, or
+// behind a frame that is taken, on lane 0. Rounds alternate the class and add a cycle
+// now and then, so the watch meets Y in both of its check phases.
+task automatic test_watch_displace_cancel();
+  localparam int unsigned Port = 2;
+  int unsigned lanes_seen[HEAD_LANES];
+  egress_priority_on = 1'b1;
+  set_ports_unlimited(1'b1);
+  freeze_time(1'b1);
+  egress_configure_port(Port);
+  lanes_seen = '{default: 0};
+  for (int round = 0; round < 16; round++) begin
+    string label;
+    bit cls;
+    bit successor;
+    int unsigned key_a;
+    int unsigned key_y;
+    int unsigned queue_a;
+    int unsigned queue_y;
+    longint unsigned base;
+    longint unsigned offset_a;
+    longint unsigned offset_y;
+    longint unsigned time_a;
+    longint unsigned time_y;
+    longint unsigned install;
+    longint unsigned start;
+    bit [BUFFER_W-1:0] first_a;
+    bit [BUFFER_W-1:0] first_y;
+    bit [BUFFER_W-1:0] head_a;
+    bit [BUFFER_W-1:0] head_y;
+    int lane;
+    int index_a;
+    int index_y;
+    int index;
+
+    cls = round[0];
+    successor = round[1];
+    key_a = 2 * rng.below(QUEUES_PER_PORT / 2) + cls;
+    do key_y = 2 * rng.below(QUEUES_PER_PORT / 2) + cls; while (key_y == key_a);
+    queue_a = queue_of(Port, key_a / NUM_CLASSES, cls);
+    queue_y = queue_of(Port, key_y / NUM_CLASSES, cls);
+    label   = $sformatf("round %0d class %0d %s", round, cls, successor ? "lane 0" : "lane 1");
+    egress_watch(Port);
+
+    // Y ahead of A by time, or level with it on a lower queue
+    base = now_ext - 64;
+    offset_y = rng.below(4);
+    if (queue_y < queue_a && rng.below(2) == 0) offset_a = offset_y;
+    else offset_a = offset_y + 1 + rng.below(8);
+    time_a  = base + offset_a + EGRESS_SHORT_RECOVERY;
+    time_y  = base + offset_y + EGRESS_SHORT_RECOVERY;
+
+    // A pending and armed, Y's first frame taken or waiting at a low ready
+    first_a = new_buffer();
+    head_a  = new_buffer();
+    first_y = new_buffer();
+    head_y  = new_buffer();
+    send(first_a, 64, egress_cross_stream(Port, key_a), key_a / NUM_CLASSES, Port, cls,
+         base + offset_a);
+    send(head_a, 64, egress_cross_stream(Port, key_a), key_a / NUM_CLASSES, Port, cls,
+         base + offset_a);
+    relay.wait_idle();
+    wait_offer(first_a, Port, 20000, index);
+    if (index < 0) tb_error($sformatf("%s: first frame of A not offered", label));
+    if (successor) egress_set_class_enable(Port, cls ? 2'b01 : 2'b10);
+    send(first_y, 64, egress_cross_stream(Port, key_y), key_y / NUM_CLASSES, Port, cls,
+         base + offset_y);
+    if (successor) begin
+      send(head_y, 64, egress_cross_stream(Port, key_y), key_y / NUM_CLASSES, Port, cls,
+           base + offset_y);
+      relay.wait_idle();
+      wait_cycles(100);
+    end else begin
+      relay.wait_idle();
+      wait_offer(first_y, Port, 20000, index);
+      if (index < 0) tb_error($sformatf("%s: first frame of Y not offered", label));
+      egress_wait_quiet(Port, label);
+    end
+
+    // Local time to just before Y, then Y's install with the crossing of both behind it
+    advance_time(time_y - 1 - rng.below(40) - now_ext);
+    wait_cycles(8 + rng.below(2));
+    egress_log.delete();
+    if (successor) begin
+      to_negedge();
+      egress_set_class_enable(Port, 2'b11);
+    end else begin
+      send(head_y, 64, egress_cross_stream(Port, key_y), key_y / NUM_CLASSES, Port, cls,
+           base + offset_y);
+    end
+    egress_wait_install(queue_y, 20000, lane);
+    if (lane < 0) begin
+      tb_error($sformatf("%s: Y not installed", label));
+      continue;
+    end
+    install = cycle;
+    lanes_seen[lane]++;
+    if (now_ext >= time_y) tb_error($sformatf("%s: Y due before its install", label));
+    egress_jump_time(time_a + rng.below(3));
+    wait_offer(head_a, Port, 20000, index);
+    wait_cycles(20);
+
+    // Y first, within the bound from the crossing, then A, each with its own time
+    index_y = egress_find_transfer(head_y);
+    index_a = egress_find_transfer(head_a);
+    start   = egress_crossing(time_y);
+    if (start < install) start = install;
+    if (index_y < 0 || index_a < 0) begin
+      tb_error($sformatf("%s: Y or A not transferred", label));
+    end else begin
+      if (egress_log[index_y].cycle >= egress_log[index_a].cycle)
+        tb_error($sformatf("%s: A transferred before Y", label));
+      if (egress_log[index_y].eligibility != time_y[TIME_W-1:0] ||
+          egress_log[index_a].eligibility != time_a[TIME_W-1:0] ||
+          egress_log[index_y].cls != cls || egress_log[index_a].cls != cls)
+        tb_error($sformatf("%s: wrong class or time on a transfer", label));
+      if (egress_log[index_y].cycle > start + EGRESS_RELEASE_BOUND)
+        tb_error($sformatf(
+                 "%s: Y installed in %0d, due from %0d, transferred in %0d",
+                 label,
+                 install,
+                 start,
+                 egress_log[index_y].cycle
+                 ));
+      $display("INFO %s: Y installed in %0d on lane %0d, due from %0d, Y taken at +%0d, A at +%0d",
+               label, install, lane, start, egress_log[index_y].cycle - start,
+               egress_log[index_a].cycle - start);
+    end
+    for (longint unsigned c = start; index_y >= 0 && c <= egress_log[index_y].cycle; c++) begin
+      if (!egress_ready_seen.exists(c) || egress_ready_seen[c] != '1)
+        tb_error($sformatf("%s: port not ready in cycle %0d", label, c));
+    end
+    if (egress_log.size() != (successor ? 3 : 2))
+      tb_error($sformatf(
+               "%s: %0d transfers, expected %0d", label, egress_log.size(), successor ? 3 : 2));
+
+    advance_time(3 * EGRESS_SHORT_RECOVERY);
+    egress_watch(-1);
+  end
+  foreach (lanes_seen[l]) begin
+    if (lanes_seen[l] == 0) tb_error($sformatf("no install of Y on lane %0d", l));
+  end
+  freeze_time(1'b0);
+  set_ports_unlimited(1'b0);
+  drain(0);
+endtask
+
+// A class 1 head A reached exactly by the input of cycle x, with class 0 heads waiting
+// at a low class 0 ready that rises in x + 2. The class 0 transfer the lag rule allows
+// in x + 2 does not hold A back: A is offered within the release bound from x. Rounds
+// add a cycle now and then, so x falls on both check phases of the port.
+task automatic test_class0_behind_class1_lag();
+  localparam int unsigned Port = 6;
+  int unsigned early_class0;
+  egress_priority_on = 1'b1;
+  set_ports_unlimited(1'b1);
+  freeze_time(1'b1);
+  egress_configure_port(Port);
+  early_class0 = 0;
+  for (int round = 0; round < 12; round++) begin
+    string label;
+    int unsigned key_a;
+    int unsigned queue_a;
+    int unsigned keys_low[$];
+    bit [BUFFER_W-1:0] first_a;
+    bit [BUFFER_W-1:0] head_a;
+    bit [BUFFER_W-1:0] lows[$];
+    longint unsigned base;
+    longint unsigned time_a;
+    longint unsigned reached;
+    longint unsigned install;
+    int index;
+    int index_a;
+
+    label   = $sformatf("round %0d", round);
+    key_a   = 2 * rng.below(QUEUES_PER_PORT / 2) + 1;
+    queue_a = queue_of(Port, key_a / NUM_CLASSES, 1'b1);
+    keys_low.delete();
+    egress_pick_class(3, 1'b0, keys_low);
+    egress_watch(Port);
+
+    // A pending, its first frame taken
+    base = now_ext - 64;
+    time_a = base + EGRESS_SHORT_RECOVERY;
+    first_a = new_buffer();
+    head_a = new_buffer();
+    send(first_a, 64, egress_cross_stream(Port, key_a), key_a / NUM_CLASSES, Port, 1'b1, base);
+    send(head_a, 64, egress_cross_stream(Port, key_a), key_a / NUM_CLASSES, Port, 1'b1, base);
+    relay.wait_idle();
+    wait_offer(first_a, Port, 20000, index);
+    if (index < 0) tb_error($sformatf("%s: first frame of A not offered", label));
+    egress_wait_quiet(Port, label);
+    if (!egress_install_cycle.exists(queue_a)) begin
+      tb_error($sformatf("%s: A not installed", label));
+      continue;
+    end
+    install = egress_install_cycle[queue_a];
+
+    // Class 0 heads due at once, held at a low class 0 ready
+    to_negedge();
+    egress_set_class_enable(Port, 2'b10);
+    lows.delete();
+    foreach (keys_low[k]) begin
+      lows.push_back(new_buffer());
+      send(lows[k], 64, egress_cross_stream(Port, keys_low[k]), keys_low[k] / NUM_CLASSES, Port,
+           1'b0, base);
+    end
+    relay.wait_idle();
+    advance_time(time_a - 1 - rng.below(100) - now_ext);
+    wait_cycles(40 + rng.below(2));
+    egress_log.delete();
+
+    // In x, the input reaches A exactly. Class 0 ready rises in x + 2.
+    to_negedge();
+    reached = cycle + 1;
+    egress_jump_time(time_a);
+    to_negedge();
+    to_negedge();
+    egress_set_class_enable(Port, 2'b11);
+    wait_offer(head_a, Port, 200, index);
+    foreach (lows[k]) wait_offer(lows[k], Port, 2000, index);
+    wait_cycles(20);
+
+    if (egress_crossing(time_a) != reached)
+      tb_error($sformatf(
+               "%s: A reached in %0d, expected %0d", label, egress_crossing(time_a), reached));
+    index_a = egress_find_transfer(head_a);
+    if (index_a < 0) begin
+      tb_error($sformatf("%s: A not transferred", label));
+    end else begin
+      if (!egress_log[index_a].cls || egress_log[index_a].eligibility != time_a[TIME_W-1:0])
+        tb_error($sformatf("%s: A transferred on the wrong class or time", label));
+      if (egress_log[index_a].cycle > reached + EGRESS_RELEASE_BOUND)
+        tb_error($sformatf(
+                 "%s: A due from %0d, transferred in %0d", label, reached, egress_log[index_a].cycle
+                 ));
+      if (egress_transfers_between(1'b0, reached + 2, reached + 2) != 0) early_class0++;
+      $display("INFO %s: A due from %0d, taken at +%0d, %0d class 0 transfers before it", label,
+               reached, egress_log[index_a].cycle - reached, egress_transfers_between(
+               1'b0, 0, egress_log[index_a].cycle));
+    end
+    egress_check_lag(label, install, time_a, index_a);
+    if (egress_log.size() != 1 + lows.size())
+      tb_error($sformatf(
+               "%s: %0d transfers, expected %0d", label, egress_log.size(), 1 + lows.size()));
+
+    advance_time(3 * EGRESS_SHORT_RECOVERY);
+    egress_watch(-1);
+  end
+  $display("INFO class 0 taken in the cycle the lag rule still allows: %0d of 12 rounds",
+           early_class0);
+  freeze_time(1'b0);
+  set_ports_unlimited(1'b0);
+  drain(0);
+endtask
+
+// A class 1 head installed in cycle i and reached by the input of i + 1 (or of i + 2),
+// with class 0 heads due and their ready rising in i + 5. No class 0 transfer may pass
+// the class 1 head from i + 5 (or i + 6) on. The head is installed on lane 1 into an
+// empty queue or on lane 0 behind a frame that is taken.
+task automatic test_class1_late_install();
+  localparam int unsigned Port = 1;
+  int unsigned lanes_seen[HEAD_LANES];
+  egress_priority_on = 1'b1;
+  set_ports_unlimited(1'b1);
+  freeze_time(1'b1);
+  egress_configure_port(Port);
+  lanes_seen = '{default: 0};
+  for (int round = 0; round < 16; round++) begin
+    string label;
+    bit successor;
+    longint unsigned slack;
+    int unsigned key_a;
+    int unsigned queue_a;
+    int unsigned keys_low[$];
+    bit [BUFFER_W-1:0] first_a;
+    bit [BUFFER_W-1:0] head_a;
+    bit [BUFFER_W-1:0] lows[$];
+    longint unsigned base;
+    longint unsigned time_a;
+    longint unsigned install;
+    longint unsigned due;
+    int lane;
+    int index;
+    int index_a;
+
+    successor = round[0];
+    slack = round[1];
+    label = $sformatf(
+        "round %0d %s, reached by the input of i + %0d",
+        round,
+        successor ? "lane 0" : "lane 1",
+        1 + slack
+    );
+    key_a = 2 * rng.below(QUEUES_PER_PORT / 2) + 1;
+    queue_a = queue_of(Port, key_a / NUM_CLASSES, 1'b1);
+    keys_low.delete();
+    egress_pick_class(3, 1'b0, keys_low);
+    egress_watch(Port);
+
+    // The first class 1 frame is taken, or waits at a low class 1 ready with the second
+    // behind it. Class 0 heads wait at a low class 0 ready.
+    base = now_ext - 64;
+    time_a = base + EGRESS_SHORT_RECOVERY;
+    first_a = new_buffer();
+    head_a = new_buffer();
+    to_negedge();
+    egress_set_class_enable(Port, successor ? 2'b00 : 2'b10);
+    send(first_a, 64, egress_cross_stream(Port, key_a), key_a / NUM_CLASSES, Port, 1'b1, base);
+    if (successor)
+      send(head_a, 64, egress_cross_stream(Port, key_a), key_a / NUM_CLASSES, Port, 1'b1, base);
+    lows.delete();
+    foreach (keys_low[k]) begin
+      lows.push_back(new_buffer());
+      send(lows[k], 64, egress_cross_stream(Port, keys_low[k]), keys_low[k] / NUM_CLASSES, Port,
+           1'b0, base);
+    end
+    relay.wait_idle();
+    if (!successor) begin
+      wait_offer(first_a, Port, 20000, index);
+      if (index < 0) tb_error($sformatf("%s: first class 1 frame not offered", label));
+    end
+    wait_cycles(100);
+    advance_time(time_a - 2 - rng.below(100) - now_ext);
+    wait_cycles(8 + rng.below(2));
+    egress_log.delete();
+
+    // Install in i, the crossing right behind it
+    if (successor) begin
+      to_negedge();
+      egress_set_class_enable(Port, 2'b10);
+    end else begin
+      send(head_a, 64, egress_cross_stream(Port, key_a), key_a / NUM_CLASSES, Port, 1'b1, base);
+    end
+    egress_wait_install(queue_a, 20000, lane);
+    if (lane < 0) begin
+      tb_error($sformatf("%s: class 1 head not installed", label));
+      continue;
+    end
+    install = cycle;
+    lanes_seen[lane]++;
+    if (now_ext >= time_a) tb_error($sformatf("%s: head due before its install", label));
+    egress_jump_time(time_a - slack);
+    if (slack != 0) begin
+      to_negedge();
+      egress_jump_time(time_a + rng.below(3));
+    end
+    while (cycle < install + EGRESS_PRIORITY_LAG) to_negedge();
+    egress_set_class_enable(Port, 2'b11);
+    wait_offer(head_a, Port, 200, index);
+    foreach (lows[k]) wait_offer(lows[k], Port, 2000, index);
+    wait_cycles(20);
+
+    due = egress_crossing(time_a);
+    if (due != install + 1 + slack)
+      tb_error($sformatf("%s: installed in %0d, reached in %0d", label, install, due));
+    index_a = egress_find_transfer(head_a);
+    if (index_a < 0) begin
+      tb_error($sformatf("%s: class 1 head not transferred", label));
+    end else begin
+      if (!egress_log[index_a].cls || egress_log[index_a].eligibility != time_a[TIME_W-1:0])
+        tb_error($sformatf("%s: class 1 head transferred on the wrong class or time", label));
+      $display("INFO %s: installed in %0d, class 1 taken at +%0d, %0d class 0 transfers before it",
+               label, install, egress_log[index_a].cycle - install, egress_transfers_between(
+               1'b0, 0, egress_log[index_a].cycle));
+    end
+    egress_check_lag(label, install, time_a, index_a);
+    if (egress_log.size() != 1 + lows.size() + (successor ? 1 : 0))
+      tb_error($sformatf(
+               "%s: %0d transfers, expected %0d",
+               label,
+               egress_log.size(),
+               1 + lows.size() + (successor ? 1 : 0)
+               ));
+
+    advance_time(3 * EGRESS_SHORT_RECOVERY);
+    egress_watch(-1);
+  end
+  foreach (lanes_seen[l]) begin
+    if (lanes_seen[l] == 0) tb_error($sformatf("no class 1 install on lane %0d", l));
+  end
+  freeze_time(1'b0);
+  set_ports_unlimited(1'b0);
+  drain(0);
+endtask
+
 always @(posedge clk) nat_power_monitor_pkg::tick();
 
 task automatic run_egress_test(string name, output bit found);
@@ -916,6 +1397,9 @@ task automatic run_egress_test(string name, output bit found);
     "priority_every_cycle": test_priority_every_cycle();
     "shared_queues_hol": test_shared_queues_hol();
     "power_10pct": test_power_10pct();
+    "watch_displace_cancel": test_watch_displace_cancel();
+    "class0_behind_class1_lag": test_class0_behind_class1_lag();
+    "class1_late_install": test_class1_late_install();
     default: found = 1'b0;
   endcase
 endtask

@@ -368,9 +368,11 @@ it I, and the two after it C and U.
        time and epoch.
    * - C
      - The lane takes the difference of ``{epoch, time}`` and ``{now_epoch, now}``
-       and compares its time with every head of the port, ties going to class 1
-       and then to the lower queue. When both lanes install into the port, the
-       two times are also compared with each other. The pending flag and the 16
+       and compares its time with every head of the port, ties going to the lower
+       queue. The ahead bits of the other class's heads and of the lane's own queue
+       are set, so the displacement test in U needs no class compare. When both
+       lanes install into the port, the two times are also compared with each
+       other. The pending flag and the 16
        ahead bits are registered in the lane's result register with the queue and
        class, and the lane pair bit in a register of the port. The head register
        of the queue loads time, class and payload at the end of C, with both flags
@@ -435,6 +437,8 @@ behind every head that was already eligible. A pair of heads that change in the
 same cycle is settled by the lane pair bit when both are installed pending, and by
 queue index when both become eligible. The order between a pending and an
 eligible head is never read, and it is rewritten when the pending head is marked.
+Neither is the order between heads of different classes, because each class
+selects among its own heads only.
 Since the pending bits come from a register, the matrix has one next state, where
 it used to form four and let the late pending flags pick one.
 
@@ -479,7 +483,9 @@ first when there are several. A head that becomes eligible is younger than every
 eligible head of its class, so this is the choice the matrix would make a cycle
 later. The bypass looks at the eligible flags as they are, an accepted head
 included. Looking at the heads left after the accept instead would reload the
-offer in the cycle of its transfer and keep it valid in the next. Offers are not
+offer in the cycle of its transfer and keep it valid in the next. A held offer is
+never reloaded. It stays the oldest eligible head of its class, because heads
+become eligible behind it and it leaves only by its own transfer. Offers are not
 sticky. When an offer is taken, the head's eligible flag is cleared at once, its
 offer is idle in the next cycle and the queue's bit goes into the pending-dequeue
 mask.

@@ -100,28 +100,29 @@ module nat_egress_lane
   assign pending = epoch_match && (time_ahead != '0) && (time_ahead <= PENDING_WINDOW);
 
   // Insertion compares against the port's heads. Pending times all lie within 2^45 of
-  // local time, so the modular order is exact among them.
+  // local time, so the modular order is exact among them. Heads of the other class are
+  // never ranked against ours, so their bits are set, like the bit of our own queue.
+  // That takes the class out of the displacement test in U.
   logic [QUEUES_PER_PORT-1:0] ahead;
 
   for (genvar slot = 0; slot < QUEUES_PER_PORT; slot++) begin : g_slot
     logic earlier;
     logic equal;
-    logic tie_won;
     logic lower_queue;
+    logic passed;
 
     assign earlier = time_before(stage_time, head_time[slot]);
     assign equal   = head_time[slot] == stage_time;
 
-    // Ties go to class 1, then to the lower queue
+    // Ties go to the lower queue
     if (slot == 0) begin : g_first
       assign lower_queue = 1'b0;
     end else begin : g_other
       assign lower_queue = stage_local < LOCAL_W'(slot);
     end
 
-    assign tie_won = (stage_class && !head_class[slot])
-        || ((stage_class == head_class[slot]) && lower_queue);
-    assign ahead[slot] = earlier || (equal && tie_won);
+    assign passed = (head_class[slot] != stage_class) || (stage_local == LOCAL_W'(slot));
+    assign ahead[slot] = passed || earlier || (equal && lower_queue);
   end
 
   // Result register
@@ -152,18 +153,10 @@ module nat_egress_lane
 
   // The head register has held the time since the end of C, so we read it there
   // instead of keeping a copy of our own
-  assign result_time = head_time[result_local];
+  assign result_time  = head_time[result_local];
 
   // Ahead of every pending head of our class, leaving out a head marked this cycle
-  logic [QUEUES_PER_PORT-1:0] blocked;
-
-  for (genvar slot = 0; slot < QUEUES_PER_PORT; slot++) begin : g_blocked
-    assign blocked[slot] = head_pending[slot] && !mark[slot]
-        && (head_class[slot] == result_class) && !result_ahead[slot]
-        && (result_local != LOCAL_W'(slot));
-  end
-
-  assign result_first = !(|blocked);
+  assign result_first = !(|(head_pending & ~mark & ~result_ahead));
 
   // Late test. Our pending test used the local time of the cycle before C, and the
   // first watch check can come two cycles after U, which is one cycle too late for

@@ -397,8 +397,9 @@ module nat_egress_port
     assign offer_valid[class_index] = offer_held && rst_n;
     assign transfer[class_index] = offer_valid[class_index] && offer_ready[class_index];
     assign offer_next = select_valid[class_index] && allowed && !transfer[class_index];
-    assign offer_load = offer_next
-        && (!offer_held || (select_queue[class_index] != offer_queue[class_index]));
+    // A held offer is still the oldest eligible head of its class, since heads become
+    // eligible behind it and it leaves only by its transfer, so it is never reloaded
+    assign offer_load = offer_next && !offer_held;
 
     always_ff @(posedge clk) begin
       if (!rst_n) offer_held <= 1'b0;

@@ -1255,9 +1255,10 @@ task automatic test_class0_behind_class1_lag();
 endtask
 
 // A class 1 head installed in cycle i and reached by the input of i + 1 (or of i + 2),
-// with class 0 heads due and their ready rising in i + 5. No class 0 transfer may pass
-// the class 1 head from i + 5 (or i + 6) on. The head is installed on lane 1 into an
-// empty queue or on lane 0 behind a frame that is taken.
+// ahead of a later class 1 head that is armed, with class 0 heads due and their ready
+// rising in i + 5. No class 0 transfer may pass the class 1 head from i + 5 (or i + 6)
+// on. The head is installed on lane 1 into an empty queue or on lane 0 behind a frame
+// that is taken.
 task automatic test_class1_late_install();
   localparam int unsigned Port = 1;
   int unsigned lanes_seen[HEAD_LANES];
@@ -1271,10 +1272,14 @@ task automatic test_class1_late_install();
     bit successor;
     longint unsigned slack;
     int unsigned key_a;
+    int unsigned key_b;
     int unsigned queue_a;
+    int unsigned keys_high[$];
     int unsigned keys_low[$];
     bit [BUFFER_W-1:0] first_a;
     bit [BUFFER_W-1:0] head_a;
+    bit [BUFFER_W-1:0] first_b;
+    bit [BUFFER_W-1:0] head_b;
     bit [BUFFER_W-1:0] lows[$];
     longint unsigned base;
     longint unsigned time_a;
@@ -1292,18 +1297,34 @@ task automatic test_class1_late_install();
         successor ? "lane 0" : "lane 1",
         1 + slack
     );
-    key_a = 2 * rng.below(QUEUES_PER_PORT / 2) + 1;
+    keys_high.delete();
+    egress_pick_class(2, 1'b1, keys_high);
+    key_a   = keys_high[0];
+    key_b   = keys_high[1];
     queue_a = queue_of(Port, key_a / NUM_CLASSES, 1'b1);
     keys_low.delete();
     egress_pick_class(3, 1'b0, keys_low);
     egress_watch(Port);
 
-    // The first class 1 frame is taken, or waits at a low class 1 ready with the second
+    // A later class 1 head B is pending and armed, so the head under test enters ahead of
+    // it. The first class 1 frame is taken, or waits at a low class 1 ready with the second
     // behind it. Class 0 heads wait at a low class 0 ready.
-    base = now_ext - 64;
+    base = now_ext - 64 - 4096;
     time_a = base + EGRESS_SHORT_RECOVERY;
     first_a = new_buffer();
     head_a = new_buffer();
+    first_b = new_buffer();
+    head_b = new_buffer();
+    to_negedge();
+    egress_set_class_enable(Port, 2'b10);
+    send(first_b, 64, egress_cross_stream(Port, key_b), key_b / NUM_CLASSES, Port, 1'b1,
+         base + 4096);
+    send(head_b, 64, egress_cross_stream(Port, key_b), key_b / NUM_CLASSES, Port, 1'b1,
+         base + 4096);
+    relay.wait_idle();
+    wait_offer(first_b, Port, 20000, index);
+    if (index < 0) tb_error($sformatf("%s: first frame of B not offered", label));
+    wait_cycles(20);
     to_negedge();
     egress_set_class_enable(Port, successor ? 2'b00 : 2'b10);
     send(first_a, 64, egress_cross_stream(Port, key_a), key_a / NUM_CLASSES, Port, 1'b1, base);
@@ -1322,7 +1343,7 @@ task automatic test_class1_late_install();
     end
     wait_cycles(100);
     advance_time(time_a - 2 - rng.below(100) - now_ext);
-    wait_cycles(8 + rng.below(2));
+    wait_cycles(8 + round[2]);
     egress_log.delete();
 
     // Install in i, the crossing right behind it
@@ -1373,7 +1394,10 @@ task automatic test_class1_late_install();
                1 + lows.size() + (successor ? 1 : 0)
                ));
 
+    // B goes once local time reaches it
     advance_time(3 * EGRESS_SHORT_RECOVERY);
+    wait_offer(head_b, Port, 2000, index);
+    if (index < 0) tb_error($sformatf("%s: B not offered", label));
     egress_watch(-1);
   end
   foreach (lanes_seen[l]) begin

@@ -41,8 +41,8 @@ First review
      - Class 0 and class 1 heads of one port cross together. The class 0 head is
        marked first and taken, and the class 1 head waits a frame.
      - medium
-     - The watch keeps one armed head per class (see SR-4). Equal pending times
-       order class 1 first.
+     - The watch keeps one armed head per class (see SR-4), so heads of the two
+       classes are never ranked against each other.
      - ``class_priority``, ``heads_cross_together``
    * - DR-4
      - The customer's example multicast to two ports charges stream 17 once per

@@ -4,7 +4,8 @@
 // one head per queue, the two lanes on different queues, and an eligibility time no
 // further ahead of local time than the scheduler can assign. The low bits of each
 // buffer pointer name the queue, so an offer identifies its head. Queue classes are
-// fixed from reset.
+// fixed from reset. The properties are those of the bound egress checker, and the
+// covers below show the states of the watch that the proofs must reach.
 module nat_formal_egress #(
     parameter int unsigned NUM_PORTS = 2,
     parameter int unsigned QUEUES_PER_PORT = 2,
@@ -34,8 +35,6 @@ module nat_formal_egress #(
 
   import nat_pkg::*;
 
-  localparam int unsigned BOUND = 6;
-  localparam int unsigned PRIORITY_LAG = 4;
   localparam logic [63:0] AHEAD_LIMIT = 64'd1 << 44;
 
   typedef logic [63:0] extended_t;
@@ -122,9 +121,9 @@ module nat_formal_egress #(
       .sweep(sweep_bus)
   );
 
-  // Extended times count from reset and do not wrap within the proof
+  // Extended order, modulo 2^64
   function automatic logic reached(extended_t head_time, extended_t time_now);
-    return head_time <= time_now;
+    return (time_now - head_time) < (extended_t'(1) << 63);
   endfunction
 
   // Reset in the first cycle only
@@ -132,12 +131,12 @@ module nat_formal_egress #(
 
   always_ff @(posedge clk) initial_cycle <= 1'b0;
 
-  // Extended local time of the input, now and in the last cycles
+  // Extended local time of the input, now and in the cycle before
   timestamp_t time_last;
   epoch_t epoch_count;
   logic wrap;
   extended_t extended_now;
-  extended_t [PRIORITY_LAG-1:0] extended_history;
+  extended_t extended_last;
 
   assign wrap = rst_n && time_last[TIME_W-1] && !local_time[TIME_W-1];
   assign extended_now = {rst_n ? epoch_t'(epoch_count + epoch_t'(wrap)) : epoch_t'(0), local_time};
@@ -147,18 +146,17 @@ module nat_formal_egress #(
   always_ff @(posedge clk) begin
     class_last <= queue_class;
     time_last <= local_time;
-    extended_history <= {extended_history[PRIORITY_LAG-2:0], extended_now};
+    extended_last <= extended_now;
     if (!rst_n) epoch_count <= '0;
     else epoch_count <= epoch_count + epoch_t'(wrap);
   end
 
-  // Copy of every installed head
-  logic [NUM_QUEUES-1:0] copy_valid;
+  // Installed heads
   logic [NUM_QUEUES-1:0][LANES-1:0] install_lane;
   logic [NUM_QUEUES-1:0] install_hit;
-  buffer_t [NUM_QUEUES-1:0] copy_buffer;
-  length_t [NUM_QUEUES-1:0] copy_length;
-  logic [NUM_QUEUES-1:0][STREAM_W-1:0] copy_stream;
+  extended_t [NUM_QUEUES-1:0] install_extended;
+  logic [NUM_QUEUES-1:0] copy_valid;
+  logic [NUM_QUEUES-1:0] copy_accepted;
   extended_t [NUM_QUEUES-1:0] copy_time;
   logic [NUM_QUEUES-1:0][2:0] copy_age;
 
@@ -168,25 +166,27 @@ module nat_formal_egress #(
         install_lane[queue][lane] = install_valid[lane] && install_queue[lane] == QUEUE_W'(queue);
       end
       install_hit[queue] = |install_lane[queue];
+      install_extended[queue] = {
+        install_epoch[install_lane[queue][1]], install_time[install_lane[queue][1]]
+      };
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       copy_valid <= '0;
+      copy_accepted <= '0;
     end else begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        if (head_bus.accept[queue]) copy_valid[queue] <= 1'b0;
+        if (head_bus.accept[queue]) begin
+          copy_valid[queue] <= 1'b0;
+          copy_accepted[queue] <= 1'b1;
+        end
         if (copy_age[queue] != 3'd7) copy_age[queue] <= copy_age[queue] + 3'd1;
         if (install_hit[queue]) begin
           copy_valid[queue] <= 1'b1;
-          copy_buffer[queue] <= install_buffer[install_lane[queue][1]];
-          copy_length[queue] <= install_length[install_lane[queue][1]];
-          copy_stream[queue] <= install_stream[install_lane[queue][1]];
-          copy_time[queue] <= {
-            install_epoch[install_lane[queue][1]], install_time[install_lane[queue][1]]
-          };
-          copy_age[queue] <= 3'd1;
+          copy_time[queue]  <= install_extended[queue];
+          copy_age[queue]   <= 3'd1;
         end
       end
     end
@@ -202,209 +202,122 @@ module nat_formal_egress #(
     if (install_valid[0] && install_valid[1]) assume (install_queue[0] != install_queue[1]);
   end
 
+  // A head is at most 2^44 LSB ahead of local time, the most the scheduler assigns,
+  // and lies within 2^47 LSB of local time when it was scheduled, which is after
+  // reset. So it is less than 2^48 LSB behind the latest time it may have, in any proof
+  // shorter than 100 cycles, and its epoch may be one below that of local time.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_install_rule
-    logic [64:0] latest;
+    extended_t latest;
+    extended_t behind_latest;
 
-    assign latest = {1'b0, power_bus.now_epoch, power_bus.now} + 65'(AHEAD_LIMIT);
+    assign latest = {power_bus.now_epoch, power_bus.now} + AHEAD_LIMIT;
+    assign behind_latest = latest - {install_epoch[lane], install_time[lane]};
 
     always_comb begin
       if (install_valid[lane]) begin
         assume ({1'b0, install_queue[lane]} < (QUEUE_W + 1)'(NUM_QUEUES));
         assume (!copy_valid[install_queue[lane]]);
         assume (install_buffer[lane][QUEUE_W-1:0] == install_queue[lane]);
-        assume ({1'b0, install_epoch[lane], install_time[lane]} <= latest);
-      end
-    end
-  end
-
-  // Offers decoded to their queue
-  logic [NUM_OFFERS-1:0] transfer;
-  logic [NUM_OFFERS-1:0][QUEUE_W-1:0] offer_queue;
-  logic [NUM_OFFERS-1:0] offer_known;
-  logic [NUM_QUEUES-1:0] offered;
-  logic [NUM_QUEUES-1:0] transferred;
-
-  for (genvar offer = 0; offer < NUM_OFFERS; offer++) begin : g_offer
-    localparam int unsigned PORT = offer / NUM_CLASSES;
-    localparam logic CLASS = 1'(offer % NUM_CLASSES);
-    logic [QUEUE_W-1:0] queue;
-
-    assign queue = offer_buffer[offer*BUFFER_W+:QUEUE_W];
-    assign offer_queue[offer] = queue;
-    assign transfer[offer] = offer_valid[offer] && offer_ready[offer];
-    assign offer_known[offer] = ((int'(queue) / QUEUES_PER_PORT) == PORT)
-        && copy_valid[queue] && (queue_class[queue] == CLASS)
-        && (copy_buffer[queue] == offer_buffer[offer*BUFFER_W+:BUFFER_W])
-        && (copy_length[queue] == offer_length[offer*LENGTH_W+:LENGTH_W])
-        && (copy_stream[queue] == offer_stream[offer*STREAM_W+:STREAM_W])
-        && (copy_time[queue][TIME_W-1:0] == offer_eligibility_time[offer*TIME_W+:TIME_W]);
-  end
-
-  always_comb begin
-    offered = '0;
-    transferred = '0;
-    for (int offer = 0; offer < NUM_OFFERS; offer++) begin
-      if (offer_valid[offer] && offer_known[offer]) offered[offer_queue[offer]] = 1'b1;
-      if (transfer[offer]) transferred[offer_queue[offer]] = 1'b1;
-    end
-  end
-
-  // Class 1 heads installed before t - 4 and due by the input of t - 4
-  logic [NUM_QUEUES-1:0] class1_waiting;
-
-  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_waiting
-    assign class1_waiting[queue] = copy_valid[queue] && queue_class[queue]
-        && (copy_age[queue] > 3'(PRIORITY_LAG))
-        && reached(
-        copy_time[queue], extended_history[PRIORITY_LAG-1]
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      // Extended time as the units see it
-      assert ({power_bus.now_epoch, power_bus.now} == extended_history[0]);
-
-`ifdef NAT_FORMAL_ORDER
-      // Property 2 at the egress: an offer is the current head of its queue, and a
-      // transfer accepts exactly that head
-      for (int offer = 0; offer < NUM_OFFERS; offer++) begin
-        if (offer_valid[offer]) assert (offer_known[offer]);
-      end
-      assert (head_bus.accept == transferred);
-`endif
-
-`ifdef NAT_FORMAL_EARLY
-      // Property 3: nothing is offered before the previous input reached its time
-      for (int offer = 0; offer < NUM_OFFERS; offer++) begin
-        if (offer_valid[offer]) begin
-          assert (reached(copy_time[offer_queue[offer]], extended_history[0]));
-        end
-      end
-`endif
-
-`ifdef NAT_FORMAL_PRIORITY
-      // Property 4: class 0 is never taken while class 1 is offered or has a head
-      // installed before t - 4 and due by the input of t - 4
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (transfer[NUM_CLASSES*port]) begin
-          assert (!offer_valid[NUM_CLASSES*port+1]);
-          for (int slot = 0; slot < QUEUES_PER_PORT; slot++) begin
-            assert (!class1_waiting[port*QUEUES_PER_PORT+slot]);
-          end
-        end
-      end
-`endif
-    end
-  end
-
-`ifndef FORMAL
-  // The same properties as concurrent assertions for simulation
-  a_extended_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      {power_bus.now_epoch, power_bus.now} == extended_history[0]);
-
-  a_accept_transferred :
-  assert property (@(posedge clk) disable iff (!rst_n) head_bus.accept == transferred);
-
-  for (genvar offer = 0; offer < NUM_OFFERS; offer++) begin : g_offer_check
-    a_offer_known :
-    assert property (@(posedge clk) disable iff (!rst_n) offer_valid[offer] |-> offer_known[offer]);
-
-    a_offer_not_early :
-    assert property (@(posedge clk) disable iff (!rst_n) offer_valid[offer] |-> reached(
-        copy_time[offer_queue[offer]], extended_history[0]
-    ));
-  end
-
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_priority_check
-    a_class0_behind_class1 :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        transfer[NUM_CLASSES*port] |-> !offer_valid[NUM_CLASSES*port+1]
-        && !(|class1_waiting[port*QUEUES_PER_PORT+:QUEUES_PER_PORT]));
-  end
-`endif
-
-  // Property 6: a head is offered within BOUND cycles of the later of its install and
-  // the first input at or after its time, while its port is ready and takes nothing else
-  logic [NUM_QUEUES-1:0] bound_start;
-
-  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_bound
-    localparam int unsigned PORT = queue / QUEUES_PER_PORT;
-    logic started;
-    logic held;
-    logic served;
-    logic [2:0] elapsed;
-    logic live;
-    logic counting;
-    logic start_now;
-    logic [2:0] wait_cycles;
-    logic other_taken;
-    logic condition;
-    extended_t head_time;
-
-    assign live = copy_valid[queue] || install_hit[queue];
-    assign head_time = install_hit[queue] ? {install_epoch[install_lane[queue][1]],
-                                             install_time[install_lane[queue][1]]}
-        : copy_time[queue];
-    assign counting = started && !install_hit[queue];
-    assign start_now = live && !counting && reached(head_time, extended_now);
-    assign wait_cycles = start_now ? 3'd0 : elapsed;
-    assign other_taken = (transfer[NUM_CLASSES*PORT]
-                          && offer_queue[NUM_CLASSES*PORT] != QUEUE_W'(queue))
-        || (transfer[NUM_CLASSES*PORT+1] && offer_queue[NUM_CLASSES*PORT+1] != QUEUE_W'(queue));
-    assign condition = (&offer_ready[NUM_CLASSES*PORT+:NUM_CLASSES]) && !other_taken;
-
-    logic due_now;
-
-    assign due_now = rst_n && live && (counting || start_now) && wait_cycles == 3'(BOUND)
-        && (start_now || held) && condition;
-    assign bound_start[queue] = start_now;
-
-`ifdef NAT_FORMAL_BOUND
-    always_ff @(posedge clk) begin
-      if (due_now) assert ((counting && served) || offered[queue]);
-    end
-`endif
-
-`ifndef FORMAL
-    a_offer_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        due_now |-> (counting && served) || offered[queue]);
-`endif
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        started <= 1'b0;
-      end else if (start_now) begin
-        started <= 1'b1;
-        elapsed <= 3'd1;
-        held <= condition;
-        served <= offered[queue];
-      end else if (install_hit[queue]) begin
-        started <= 1'b0;
-      end else if (counting) begin
-        if (elapsed != 3'd7) elapsed <= elapsed + 3'd1;
-        held   <= held && condition;
-        served <= served || offered[queue];
+        assume (behind_latest < (extended_t'(1) << TIME_W));
       end
     end
   end
 
 `ifdef NAT_FORMAL_COVER
-  // Every head of the port falls due in one cycle, and the port then takes one. The
-  // bound assertion itself only triggers on a head left waiting for six cycles.
-  logic all_started;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) all_started <= 1'b0;
-    else if (bound_start == '1) all_started <= 1'b1;
-  end
+  // Heads as the covers see them. A head is pending while the input of the cycle
+  // before has not reached its time, and it is offered when an offer names its queue.
+  logic [NUM_QUEUES-1:0] pending;
+  logic [NUM_QUEUES-1:0] offered;
+  logic [NUM_QUEUES-1:0] install_pending;
+  logic [NUM_QUEUES-1:0] falls_due;
 
   always_comb begin
+    offered = '0;
+    for (int offer = 0; offer < NUM_OFFERS; offer++) begin
+      if (offer_valid[offer]) offered[offer_buffer[offer*BUFFER_W+:QUEUE_W]] = 1'b1;
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      pending[queue] = copy_valid[queue] && !reached(copy_time[queue], extended_last);
+      install_pending[queue] = install_hit[queue] &&
+          !reached(install_extended[queue], extended_now);
+      falls_due[queue] = pending[queue] && reached(copy_time[queue], extended_now);
+    end
+  end
+
+  // Sibling heads: another queue of the same port and class
+  function automatic logic sibling(int queue, int other);
+    return (other != queue) && (other / QUEUES_PER_PORT == queue / QUEUES_PER_PORT)
+        && (queue_class[other] == queue_class[queue]);
+  endfunction
+
+  logic [NUM_QUEUES-1:0] successor;
+  logic [NUM_QUEUES-1:0] displaces_armed;
+  logic [NUM_QUEUES-1:0] rearmed_offer;
+  logic [NUM_QUEUES-1:0] waited_behind;
+  logic [NUM_QUEUES-1:0] sibling_due;
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      logic sibling_pending;
+      logic sibling_armed;
+      logic ahead_of_all;
+      sibling_pending = 1'b0;
+      sibling_armed = 1'b0;
+      ahead_of_all = 1'b1;
+      sibling_due[queue] = 1'b0;
+      for (int other = 0; other < NUM_QUEUES; other++) begin
+        if (sibling(queue, other) && falls_due[other]) sibling_due[queue] = 1'b1;
+        if (sibling(queue, other) && pending[other]) begin
+          sibling_pending = 1'b1;
+          if (copy_age[other] >= 3'd4) sibling_armed = 1'b1;
+          if (reached(copy_time[other], install_extended[queue])) ahead_of_all = 1'b0;
+        end
+      end
+
+      // A successor installed pending while a sibling is pending
+      successor[queue] = install_pending[queue] && copy_accepted[queue] && sibling_pending;
+
+      // A new pending head ahead of a sibling that has been pending long enough to be armed
+      displaces_armed[queue] = install_pending[queue] && sibling_armed && ahead_of_all;
+
+      // A head offered after a sibling fell due while it was still pending, so the
+      // watch fired, took this head as the new earliest and fired again
+      rearmed_offer[queue] = offered[queue] && waited_behind[queue];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waited_behind <= '0;
+    end else begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (sibling_due[queue] && pending[queue] && !falls_due[queue]) begin
+          waited_behind[queue] <= 1'b1;
+        end
+        if (install_hit[queue]) waited_behind[queue] <= 1'b0;
+      end
+    end
+  end
+
+  // Every head of a port falls due in one cycle, and the port then takes one
+  logic all_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) all_due <= 1'b0;
+    else if (falls_due == '1) all_due <= 1'b1;
+  end
+
+  // The fire and re-arm case runs on its own from step 8, because the solver spends
+  // minutes showing that it cannot happen earlier
+  always_comb begin
     if (rst_n) begin
-      cover (bound_start == '1);
-      cover (all_started && transfer != '0);
+`ifdef NAT_FORMAL_REARM
+      cover (rearmed_offer != '0);
+`else
+      cover (successor != '0);
+      cover (displaces_armed != '0);
+      if (NUM_PORTS == 1) cover (all_due && ((offer_valid & offer_ready) != '0));
+`endif
     end
   end
 `endif

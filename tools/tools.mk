@@ -21,11 +21,12 @@ SYNTH_DIR = $(BUILD)/synth
 SYNTH_CMD = gatesyn tools/synth.tcl $(TOP) $(RTL_LIST) $(SDC) $(SYNTH_DIR) 2> $(SYNTH_DIR)/synth.log \
 	|| { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
 
-# Layout at the reduced size: synthesis for the layout with its stages for the
-# equivalence check, then the stock flow with laypnr in place of openroad. The
-# flow takes the netlist as given, so make gets -o for the synthesis results.
-# It starts with empty MAKEFLAGS, so that variables given to this make do not
-# reach the flow.
+# Layout build: synthesis with its stages for the equivalence check, then the
+# stock flow with laypnr in place of openroad. The flow takes the netlist as
+# given, so make gets -o for the synthesis results. It starts with empty
+# MAKEFLAGS, so that variables given to this make do not reach the flow. Each
+# step of the flow sources flow_load.tcl after reading the design, so that the
+# virtual clock of the input delays follows the tree.
 PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_LIBS = $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
 	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
@@ -46,6 +47,7 @@ PNR_FLOW_RESULTS = $(abspath $(PNR_DIR))/flow/results/asap7/$(TOP)/base
 PNR_FLOW_CMD = MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 	WORK_HOME=$(abspath $(PNR_DIR))/flow OPENROAD_EXE=$(shell command -v laypnr) \
 	SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR))/synth/$(TOP).v NUM_CORES=8 \
+	LAYER_PARASITICS_FILE=$(abspath tools/flow_load.tcl) \
 	-o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
 
 # Equivalence of the routed netlist with the RTL. eqcheck wants the inputs one
@@ -58,20 +60,29 @@ PNR_EQUIV_JOB = printf '%s\n' "input_paths:" "  - ['proof/ref.v', 'proof/ref.v.b
 	"verilog_design2_top: '$(TOP)'" "liberty_files:" $(foreach lib,$(PNR_LIBS),"  - '$(lib)'") \
 	"mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" "hints: ['proof/stages']" \
 	"threads: 8" "budget_wall_s: 3600" > $(PNR_DIR)/proof/job.yaml
-PNR_EQUIV_CMD = $(PNR_EQUIV_JOB) && cd $$(realpath $(PNR_DIR)) && eqcheck --config proof/job.yaml \
-	> proof/eqcheck.log 2>&1 || { tail -n 20 proof/eqcheck.log; exit 1; }
+PNR_EQUIV_CMD = $(PNR_EQUIV_JOB) && (cd $$(realpath $(PNR_DIR)) && eqcheck --config proof/job.yaml \
+	> proof/eqcheck.log 2>&1) || { tail -n 20 $(PNR_DIR)/proof/eqcheck.log; false; }
 
 # Sign-off figures of the routed block, in the flow's own environment
 PNR_REPORT_CMD = $(PNR_FLOW_CMD) run RUN_SCRIPT=$(abspath $(PNR_REPORT)) RUN_LOG_NAME_STEM=7_report
 
-# Reset of a netlist from X with the kit's cell models and the macro models
+# Netlist testbench on a netlist from X with the kit's cell models and the
+# macro models, and on the RTL at the same size
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v $(wildcard rtl/lib/asap7/*.sv)
 PNR_NETLIST_SIM = poppy sim -nospecify rtl/nat_pkg.sv $(1) $(addprefix -v ,$(PNR_CELL_MODELS)) \
 	$(PNR_NETLIST_TB) --top nat_netlist_tb $(addprefix -G ,$(PNR_NETLIST_SIZE)) > $(2) 2>&1 \
-	&& grep -q '^TEST PASSED' $(2) || { tail -n 20 $(2); exit 1; }
+	&& grep -q '^TEST PASSED' $(2) || { tail -n 20 $(2); false; }
+PNR_RTL_SIM = poppy sim -D NAT_NETLIST_RTL -F $(RTL_LIST) -F $(CHECKER_LIST) $(PNR_NETLIST_TB) \
+	--top nat_netlist_tb $(addprefix -G ,$(PNR_NETLIST_SIZE)) > $(1) 2>&1 \
+	&& grep -q '^TEST PASSED' $(1) || { tail -n 20 $(1); false; }
 
-# Figures of the layout run, repeated at the end of its output
+# Figures of the layout run, repeated at the end of its output. A missing
+# line shows as a failed grep here and as a failed check in the list below it.
 PNR_SUMMARY = grep -h -e '^layout ' -e '^Design area' \
-	$(abspath $(PNR_DIR))/flow/logs/asap7/$(TOP)/base/7_report.log \
-	&& grep -h -o 'Verdict: [A-Z]* (exit [0-9])' $(PNR_DIR)/proof/eqcheck.log
+	$(abspath $(PNR_DIR))/flow/logs/asap7/$(TOP)/base/7_report.log; \
+	grep -H -o 'Inserted [0-9]* hold buffers' $(abspath $(PNR_DIR))/flow/logs/asap7/$(TOP)/base/[2-5]_*.log \
+	| sed 's|.*/||'; \
+	grep -h -o 'Verdict: [A-Z]* (exit [0-9])' $(PNR_DIR)/proof/eqcheck.log; \
+	for log in $(PNR_DIR)/synth/netlist_sim.log $(PNR_DIR)/proof/netlist_sim.log; do \
+	  printf '%s: ' $$log; grep -h '^TEST' $$log || echo 'no result'; done

@@ -6,11 +6,23 @@ set output_max 500
 set output_min 20
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 40 [get_clocks clk]
+
+# Inputs are launched by registers of the neighbouring blocks, whose clock
+# arrives through a tree like ours. Their delays therefore refer to a virtual
+# copy of clk that the layout flow gives the latency of our own tree. Against
+# the ideal port clock, every input would need the whole tree delay (160 to
+# 440 ps) of hold padding, and input setup would gain that much for free.
+# Outputs stay on clk, so their setup is checked against an ideal capture.
+create_clock -name clk_inputs -period $clock_period
+
+# Setup keeps the full margin for jitter and skew between two edges
+set_clock_uncertainty -setup 40 [get_clocks {clk clk_inputs}]
+# Hold launches and captures on one edge, so jitter drops out and only skew is left
+set_clock_uncertainty -hold 10 [get_clocks {clk clk_inputs}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
+set_input_delay -max $input_max -clock clk_inputs $data_inputs
+set_input_delay -min $input_min -clock clk_inputs $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
@@ -19,6 +31,6 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 if {![info exists ::env(NAT_TIME_RESET)]} {
   set_false_path -from [get_ports rst_n]
 } else {
-  set_input_delay -max $input_max -clock clk [get_ports rst_n]
-  set_input_delay -min $input_min -clock clk [get_ports rst_n]
+  set_input_delay -max $input_max -clock clk_inputs [get_ports rst_n]
+  set_input_delay -min $input_min -clock clk_inputs [get_ports rst_n]
 }

@@ -43,31 +43,38 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD)
 
-# Place and route at a reduced size, the routed netlist proved equal to the RTL
+# Place and route at the layout size, the routed netlist proved equal to the RTL
 PNR_DIR := $(BUILD)/pnr
 PNR_CONFIG := syn/layout/config.mk
-PNR_SIZE := NUM_PORTS=1 QUEUES_PER_PORT=2 NUM_STREAMS=32 NUM_GROUPS=8 NUM_DESCRIPTORS=128
+PNR_SIZE := NUM_PORTS=2 QUEUES_PER_PORT=16 NUM_STREAMS=1024 NUM_GROUPS=128 NUM_DESCRIPTORS=256
 PNR_UNITS := nat_regs nat_sched nat_group nat_desc nat_watch nat_egress nat_power
 PNR_REPORT := syn/layout/report.tcl
 PNR_NETLIST_TB := dv/netlist/nat_netlist_tb.sv
 PNR_NETLIST_SIZE := PORTS=$(patsubst NUM_PORTS=%,%,$(filter NUM_PORTS=%,$(PNR_SIZE))) \
 	STREAMS=$(patsubst NUM_STREAMS=%,%,$(filter NUM_STREAMS=%,$(PNR_SIZE)))
 
+# Every check runs, even after one has failed, and the target fails at the end
+PNR_FAILURES = $(PNR_DIR)/failures.txt
+
 .PHONY: pnr
 pnr:
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/proof $(PNR_FLOW_RESULTS)
+	touch $(PNR_FAILURES)
 	$(PNR_SYNTH_CMD)
-	$(call PNR_NETLIST_SIM,$(PNR_DIR)/synth/$(TOP).v,$(PNR_DIR)/synth/reset_sim.log)
+	$(call PNR_NETLIST_SIM,$(PNR_DIR)/synth/$(TOP).v,$(PNR_DIR)/synth/netlist_sim.log) \
+	  || echo "netlist test, synthesized netlist" >> $(PNR_FAILURES)
 	cp $(PNR_DIR)/synth/$(TOP).v $(PNR_FLOW_RESULTS)/1_2_yosys.v
 	cp $(SDC) $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
 	NAT_TIME_RESET=1 $(PNR_FLOW_CMD) finish
-	$(PNR_REPORT_CMD)
+	$(PNR_REPORT_CMD) || echo "sign-off figures" >> $(PNR_FAILURES)
 	cp $(PNR_FLOW_RESULTS)/6_final.v $(PNR_DIR)/proof/routed.v
-	$(call PNR_NETLIST_SIM,$(PNR_DIR)/proof/routed.v,$(PNR_DIR)/proof/reset_sim.log)
+	$(call PNR_NETLIST_SIM,$(PNR_DIR)/proof/routed.v,$(PNR_DIR)/proof/netlist_sim.log) \
+	  || echo "netlist test, routed netlist" >> $(PNR_FAILURES)
 	$(PNR_REF_CMD)
-	$(PNR_EQUIV_CMD)
+	$(PNR_EQUIV_CMD) || echo "equivalence" >> $(PNR_FAILURES)
 	@$(PNR_SUMMARY)
+	@if [ -s $(PNR_FAILURES) ]; then echo "pnr failed:"; cat $(PNR_FAILURES); exit 1; fi
 
 # One-line RTL faults, each run on its own copy against the test that should fail
 MUTANT_BUILD := $(BUILD)/mutants

@@ -1,4 +1,4 @@
-# Layout of nat_ats for ASAP7 at the reduced size of the layout build
+# Layout of nat_ats for ASAP7 at the size of the layout build
 export PLATFORM = asap7
 export DESIGN_NAME = nat_ats
 export DESIGN_NICKNAME = nat_ats
@@ -21,7 +21,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
+# Every macro has all its pins on one edge, on M4, so each keeps 10 um of room
+# around it for the wires to them
+export MACRO_PLACE_HALO = 10 10
 
 export TNS_END_PERCENT = 100
 

@@ -53,6 +53,16 @@ if {$violations > 0} {
   lappend failures "router DRC violations"
 }
 
+# Cells other than fillers and taps
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {![$master isFiller] && [$master getType] ni {CORE_WELLTAP CORE_SPACER ENDCAP}} {
+    incr cells
+  }
+}
+puts "layout cells $cells"
+
 report_design_area
 
 if {[llength $failures] > 0} {

@@ -50,14 +50,21 @@ PNR_SIZE := NUM_PORTS=2 QUEUES_PER_PORT=16 NUM_STREAMS=1024 NUM_GROUPS=128 NUM_D
 PNR_UNITS := nat_regs nat_sched nat_group nat_desc nat_watch nat_egress nat_power
 PNR_REPORT := syn/layout/report.tcl
 PNR_NETLIST_TB := dv/netlist/nat_netlist_tb.sv
-PNR_NETLIST_SIZE := PORTS=$(patsubst NUM_PORTS=%,%,$(filter NUM_PORTS=%,$(PNR_SIZE))) \
-	STREAMS=$(patsubst NUM_STREAMS=%,%,$(filter NUM_STREAMS=%,$(PNR_SIZE)))
+PNR_NETLIST_SIZE := $(PNR_SIZE)
+NETLIST_RTL_DIR := $(BUILD)/netlist_rtl
+
+# The netlist testbench on the RTL at the layout size, so that a failure on the
+# netlist points at synthesis or layout
+.PHONY: netlist_rtl
+netlist_rtl:
+	mkdir -p $(NETLIST_RTL_DIR)
+	$(call PNR_RTL_SIM,$(NETLIST_RTL_DIR)/sim.log)
 
 # Every check runs, even after one has failed, and the target fails at the end
 PNR_FAILURES = $(PNR_DIR)/failures.txt
 
 .PHONY: pnr
-pnr:
+pnr: netlist_rtl
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/proof $(PNR_FLOW_RESULTS)
 	touch $(PNR_FAILURES)

@@ -1,10 +1,12 @@
 // Assertions of the descriptor manager
 module nat_desc_checker #(
     parameter int unsigned NUM_QUEUES = 128,
+    parameter int unsigned NUM_STREAMS = 1024,
     parameter int unsigned NUM_DESCRIPTORS = 4096,
     // Shadow lists and the index bitmap run up to this pool size
     parameter int unsigned TRACK_LIMIT = 4096,
     localparam int unsigned QUEUE_W = nat_pkg::width_of(NUM_QUEUES),
+    localparam int unsigned STREAM_W = nat_pkg::width_of(NUM_STREAMS),
     localparam int unsigned INDEX_W = $clog2(NUM_DESCRIPTORS),
     localparam int unsigned COUNT_W = $clog2(NUM_DESCRIPTORS + 1),
     localparam int unsigned NUM_BANKS = 2,
@@ -16,13 +18,21 @@ module nat_desc_checker #(
     input logic rst_n,
 
     // Ports
-    input logic                                           enqueue_valid,
-    input nat_pkg::buffer_t                               enqueue_buffer,
-    input logic                                           credit_return,
-    input logic             [     LANES-1:0]              install_valid,
-    input logic             [     LANES-1:0][QUEUE_W-1:0] install_queue,
-    input nat_pkg::buffer_t [     LANES-1:0]              install_buffer,
-    input logic             [NUM_QUEUES-1:0]              accept,
+    input logic                                               enqueue_valid,
+    input nat_pkg::buffer_t                                   enqueue_buffer,
+    input nat_pkg::length_t                                   enqueue_length,
+    input logic                [  STREAM_W-1:0]               enqueue_stream,
+    input nat_pkg::timestamp_t                                enqueue_time,
+    input nat_pkg::epoch_t                                    enqueue_epoch,
+    input logic                                               credit_return,
+    input logic                [     LANES-1:0]               install_valid,
+    input logic                [     LANES-1:0][ QUEUE_W-1:0] install_queue,
+    input nat_pkg::buffer_t    [     LANES-1:0]               install_buffer,
+    input nat_pkg::length_t    [     LANES-1:0]               install_length,
+    input logic                [     LANES-1:0][STREAM_W-1:0] install_stream,
+    input nat_pkg::timestamp_t [     LANES-1:0]               install_time,
+    input nat_pkg::epoch_t     [     LANES-1:0]               install_epoch,
+    input logic                [NUM_QUEUES-1:0]               accept,
 
     // Enqueue and serve stages
     input logic               incoming_valid,
@@ -41,6 +51,7 @@ module nat_desc_checker #(
     input logic [NUM_QUEUES-1:0] pending,
 
     // Free lists
+    input logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] free_count,
     input logic [NUM_BANKS-1:0]                   available,
     input logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] free_fresh_used,
     input logic [NUM_BANKS-1:0][             1:0] free_buffered,
@@ -62,18 +73,21 @@ module nat_desc_checker #(
 
   // Descriptor conservation. A queue count includes its accepted head until the
   // dequeue is served, so the accepted-pending descriptors need no term of their own.
-  // A served index spends one cycle in the release register.
+  // The free count of a bank includes the index in the release register.
   logic [TOTAL_W-1:0] queued_total;
   logic [TOTAL_W-1:0] free_total;
+  logic [TOTAL_W-1:0] free_parts;
 
   always_comb begin
     queued_total = '0;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       queued_total = queued_total + TOTAL_W'(queue_count[queue]);
     end
-    free_total = TOTAL_W'(release_valid);
+    free_total = '0;
+    free_parts = TOTAL_W'(release_valid);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      free_total = free_total + TOTAL_W'(BANK_DEPTH) - TOTAL_W'(free_fresh_used[bank]) +
+      free_total = free_total + TOTAL_W'(free_count[bank]);
+      free_parts = free_parts + TOTAL_W'(BANK_DEPTH) - TOTAL_W'(free_fresh_used[bank]) +
           TOTAL_W'(free_buffered[bank]) + TOTAL_W'(free_read_in_flight[bank]) +
           TOTAL_W'(free_stored[bank]);
     end
@@ -82,6 +96,9 @@ module nat_desc_checker #(
   a_conservation :
   assert property (@(posedge clk) disable iff (!rst_n)
       queued_total + free_total == TOTAL_W'(NUM_DESCRIPTORS));
+
+  a_free_count_parts :
+  assert property (@(posedge clk) disable iff (!rst_n) free_total == free_parts);
 
   // Credits: every enqueue holds one, every credit return gives one back
   logic [TOTAL_W-1:0] credits_out;
@@ -190,21 +207,56 @@ module nat_desc_checker #(
     assert property (@(posedge clk) disable iff (!rst_n) incoming_valid |-> !allocate_clash);
   end
 
-  // Shadow lists: FIFO order of freed indices and of installed buffers
+  // Shadow lists: FIFO order of freed indices and of installed descriptors
   if (TRACK) begin : g_track
+    typedef struct packed {
+      nat_pkg::buffer_t buffer;
+      nat_pkg::length_t length;
+      logic [STREAM_W-1:0] stream;
+      nat_pkg::timestamp_t eligibility_time;
+      nat_pkg::epoch_t eligibility_epoch;
+    } descriptor_t;
+
     logic [NUM_DESCRIPTORS-1:0] in_use;
+    logic [COUNT_W-1:0] used_count;
     logic [INDEX_W-1:0] shadow_next[NUM_DESCRIPTORS];
-    nat_pkg::buffer_t shadow_buffer[NUM_DESCRIPTORS];
+    descriptor_t shadow_descriptor[NUM_DESCRIPTORS];
     logic [INDEX_W-1:0] shadow_head[NUM_QUEUES];
     logic [INDEX_W-1:0] shadow_tail[NUM_QUEUES];
     logic [COUNT_W-1:0] shadow_count[NUM_QUEUES];
     logic [NUM_QUEUES-1:0] expect_valid;
-    nat_pkg::buffer_t expect_buffer[NUM_QUEUES];
-    nat_pkg::buffer_t incoming_buffer;
+    descriptor_t expect_descriptor[NUM_QUEUES];
+    descriptor_t incoming_descriptor;
+    descriptor_t [LANES-1:0] install_descriptor;
+    logic used_set;
+    logic used_clear;
 
     always_ff @(posedge clk) begin
-      if (enqueue_valid) incoming_buffer <= enqueue_buffer;
+      if (enqueue_valid) begin
+        incoming_descriptor <= '{
+            enqueue_buffer,
+            enqueue_length,
+            enqueue_stream,
+            enqueue_time,
+            enqueue_epoch
+        };
+      end
     end
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign install_descriptor[lane] = '{
+              install_buffer[lane],
+              install_length[lane],
+              install_stream[lane],
+              install_time[lane],
+              install_epoch[lane]
+          };
+    end
+
+    // The bitmap count follows every bit that changes, so it is the population count
+    assign used_set = incoming_valid && !in_use[allocate_index];
+    assign used_clear = serve_valid && in_use[serve_head] &&
+        !(incoming_valid && allocate_index == serve_head);
 
     always_ff @(posedge clk) begin
       logic [COUNT_W-1:0] serve_before;
@@ -213,66 +265,74 @@ module nat_desc_checker #(
 
       if (!rst_n) begin
         in_use <= '0;
+        used_count <= '0;
         expect_valid <= '0;
         for (int queue = 0; queue < NUM_QUEUES; queue++) shadow_count[queue] <= '0;
       end else begin
+        used_count <= used_count + COUNT_W'(used_set) - COUNT_W'(used_clear);
         for (int lane = 0; lane < LANES; lane++) begin
-          if (install_valid[lane]) begin
-            assert (expect_valid[install_queue[lane]])
-            else $error("install on queue %0d with no head due", install_queue[lane]);
-            assert (install_buffer[lane] == expect_buffer[install_queue[lane]])
-            else
-              $error(
-                  "install on queue %0d: buffer %h, expected %h",
-                  install_queue[lane],
-                  install_buffer[lane],
-                  expect_buffer[install_queue[lane]]
-              );
-            expect_valid[install_queue[lane]] <= 1'b0;
-          end
+          if (install_valid[lane]) expect_valid[install_queue[lane]] <= 1'b0;
         end
 
         // Dequeue before enqueue, as in the design
         serve_before = shadow_count[serve_queue];
         if (serve_valid) begin
           successor = shadow_next[serve_head];
-          assert (serve_before != '0 && serve_head == shadow_head[serve_queue])
-          else
-            $error(
-                "queue %0d freed index %0d, expected %0d",
-                serve_queue,
-                serve_head,
-                shadow_head[serve_queue]
-            );
-          assert (in_use[serve_head])
-          else $error("index %0d freed while free", serve_head);
           in_use[serve_head] <= 1'b0;
           shadow_count[serve_queue] <= serve_before - 1'b1;
           if (serve_before > COUNT_W'(1)) begin
-            shadow_head[serve_queue]   <= successor;
-            expect_valid[serve_queue]  <= 1'b1;
-            expect_buffer[serve_queue] <= shadow_buffer[successor];
+            shadow_head[serve_queue] <= successor;
+            expect_valid[serve_queue] <= 1'b1;
+            expect_descriptor[serve_queue] <= shadow_descriptor[successor];
           end
         end
 
         if (incoming_valid) begin
           enqueue_before = shadow_count[incoming_queue];
           if (serve_valid && serve_queue == incoming_queue) enqueue_before = serve_before - 1'b1;
-          assert (!in_use[allocate_index])
-          else $error("index %0d handed out twice", allocate_index);
           in_use[allocate_index] <= 1'b1;
-          shadow_buffer[allocate_index] <= incoming_buffer;
+          shadow_descriptor[allocate_index] <= incoming_descriptor;
           shadow_count[incoming_queue] <= enqueue_before + 1'b1;
           shadow_tail[incoming_queue] <= allocate_index;
           if (enqueue_before == '0) begin
-            shadow_head[incoming_queue]   <= allocate_index;
-            expect_valid[incoming_queue]  <= 1'b1;
-            expect_buffer[incoming_queue] <= incoming_buffer;
+            shadow_head[incoming_queue] <= allocate_index;
+            expect_valid[incoming_queue] <= 1'b1;
+            expect_descriptor[incoming_queue] <= incoming_descriptor;
           end else begin
             shadow_next[shadow_tail[incoming_queue]] <= allocate_index;
           end
         end
       end
+    end
+
+    // Property 1 by index: nothing handed out twice, nothing freed twice
+    a_allocate_unused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        incoming_valid |-> !in_use[allocate_index]);
+
+    a_serve_used :
+    assert property (@(posedge clk) disable iff (!rst_n) serve_valid |-> in_use[serve_head]);
+
+    a_serve_allocate_distinct :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        serve_valid && incoming_valid |-> serve_head != allocate_index);
+
+    a_used_count :
+    assert property (@(posedge clk) disable iff (!rst_n) TOTAL_W'(used_count) == queued_total);
+
+    a_serve_shadow_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        serve_valid |-> shadow_count[serve_queue] != '0 && serve_head == shadow_head[serve_queue]);
+
+    // Property 2: each install is the next frame of its queue, every field of it
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_install
+      a_install_due :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          install_valid[lane] |-> expect_valid[install_queue[lane]]);
+
+      a_install_descriptor :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          install_valid[lane] |-> install_descriptor[lane] == expect_descriptor[install_queue[lane]]);
     end
 
     for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_count
@@ -286,16 +346,25 @@ endmodule
 
 bind nat_desc nat_desc_checker #(
     .NUM_QUEUES(NUM_QUEUES),
+    .NUM_STREAMS(NUM_STREAMS),
     .NUM_DESCRIPTORS(NUM_DESCRIPTORS)
 ) u_nat_desc_checker (
     .clk(clk),
     .rst_n(rst_n),
     .enqueue_valid(enqueue.valid),
     .enqueue_buffer(enqueue.buffer),
+    .enqueue_length(enqueue.length),
+    .enqueue_stream(enqueue.stream),
+    .enqueue_time(enqueue.eligibility_time),
+    .enqueue_epoch(enqueue.eligibility_epoch),
     .credit_return(enqueue.credit_return),
     .install_valid(head.install_valid),
     .install_queue(head.install_queue),
     .install_buffer(head.install_buffer),
+    .install_length(head.install_length),
+    .install_stream(head.install_stream),
+    .install_time(head.install_time),
+    .install_epoch(head.install_epoch),
     .accept(head.accept),
     .incoming_valid(incoming_valid),
     .incoming_queue(incoming_queue),
@@ -309,6 +378,7 @@ bind nat_desc nat_desc_checker #(
     .queue_head(queue_head),
     .queue_tail(queue_tail),
     .pending(pending),
+    .free_count(free_count),
     .available(available),
     .free_fresh_used(free_fresh_used),
     .free_buffered(free_buffered),

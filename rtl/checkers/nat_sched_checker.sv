@@ -1,12 +1,14 @@
 // Assertions on the scheduler pipeline: handshakes, FIFOs, credit and forwarding
 module nat_sched_checker #(
     parameter int unsigned NUM_STREAMS = nat_pkg::NUM_STREAMS,
+    parameter int unsigned NUM_GROUPS = nat_pkg::NUM_GROUPS,
     parameter int unsigned NUM_DESCRIPTORS = nat_pkg::NUM_DESCRIPTORS,
     parameter int unsigned PORT_W = 3,
     parameter int unsigned INGRESS_DEPTH = 8,
     parameter int unsigned RELEASE_DEPTH = 16,
     parameter int unsigned LOOKUP_LATENCY = 9,
     localparam int unsigned STREAM_W = nat_pkg::width_of(NUM_STREAMS),
+    localparam int unsigned GROUP_W = nat_pkg::width_of(NUM_GROUPS),
     localparam int unsigned COUNT_W = $clog2(NUM_DESCRIPTORS + 1),
     localparam int unsigned INGRESS_COUNT_W = $clog2(INGRESS_DEPTH + 1),
     localparam int unsigned RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1)
@@ -62,37 +64,107 @@ module nat_sched_checker #(
     // Forwarding at stage A
     input logic stage_a_valid,
     input logic stage_a_update,
+    input logic stage_a_sweep,
+    input logic stage_a_active,
     input logic [STREAM_W-1:0] stage_a_stream,
     input nat_pkg::timestamp_t stage_a_bucket,
     input nat_pkg::counter_t stage_a_pass,
     input nat_pkg::counter_t stage_a_discard,
+    input logic stage_a_enable,
+    input logic [GROUP_W-1:0] stage_a_group,
+    input logic [GROUP_W-1:0] stage_a_access_group,
+    input nat_pkg::rate_t stage_a_rate,
+    input nat_pkg::burst_t stage_a_burst,
+    input nat_pkg::e2f_t stage_a_e2f,
+    input logic group_time_valid,
+    input nat_pkg::timestamp_t group_time_value,
+    input logic write_enqueue,
+    input logic write_enable,
+    input logic [GROUP_W-1:0] write_group,
+    input nat_pkg::rate_t write_rate,
+    input nat_pkg::burst_t write_burst,
+    input nat_pkg::e2f_t write_e2f,
     input nat_pkg::timestamp_t write_bucket,
     input nat_pkg::counter_t write_pass,
-    input nat_pkg::counter_t write_discard
+    input nat_pkg::counter_t write_discard,
+    input logic group_write,
+    input logic [GROUP_W-1:0] group_write_index,
+    input nat_pkg::timestamp_t group_write_time
 );
 
   import nat_pkg::*;
 
-  // Last row written per stream, the reference for the forwarded values
+  // Last row and group time written back, the reference for stage A
   logic [NUM_STREAMS-1:0] written;
-  timestamp_t written_bucket[NUM_STREAMS];
-  counter_t written_pass[NUM_STREAMS];
-  counter_t written_discard[NUM_STREAMS];
-  logic shadow_hit;
+  logic [NUM_STREAMS-1:0] row_enable;
+  logic [GROUP_W-1:0] row_group[NUM_STREAMS];
+  rate_t row_rate[NUM_STREAMS];
+  burst_t row_burst[NUM_STREAMS];
+  e2f_t row_e2f[NUM_STREAMS];
+  timestamp_t row_bucket[NUM_STREAMS];
+  counter_t row_pass[NUM_STREAMS];
+  counter_t row_discard[NUM_STREAMS];
+  logic [NUM_GROUPS-1:0] group_written;
+  timestamp_t group_time[NUM_GROUPS];
   logic [3:0] commands_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       written <= '0;
-    end else if (ram_write) begin
-      written[ram_write_stream] <= 1'b1;
-      written_bucket[ram_write_stream] <= write_bucket;
-      written_pass[ram_write_stream] <= write_pass;
-      written_discard[ram_write_stream] <= write_discard;
+      group_written <= '0;
+    end else begin
+      if (ram_write) begin
+        written[ram_write_stream] <= 1'b1;
+        row_enable[ram_write_stream] <= write_enable;
+        row_group[ram_write_stream] <= write_group;
+        row_rate[ram_write_stream] <= write_rate;
+        row_burst[ram_write_stream] <= write_burst;
+        row_e2f[ram_write_stream] <= write_e2f;
+        row_bucket[ram_write_stream] <= write_bucket;
+        row_pass[ram_write_stream] <= write_pass;
+        row_discard[ram_write_stream] <= write_discard;
+      end
+      if (group_write) begin
+        group_written[group_write_index] <= 1'b1;
+        group_time[group_write_index] <= group_write_time;
+      end
     end
   end
 
-  assign shadow_hit = ram_write && ram_write_stream == stage_a_stream;
+  // Values a token at stage A must see, with the write-back of this cycle first
+  logic stream_bypass;
+  logic group_bypass;
+  logic expect_written;
+  logic expect_enable;
+  logic [GROUP_W-1:0] expect_group;
+  rate_t expect_rate;
+  burst_t expect_burst;
+  e2f_t expect_e2f;
+  timestamp_t expect_bucket;
+  counter_t expect_pass;
+  counter_t expect_discard;
+  logic expect_group_valid;
+  timestamp_t expect_group_time;
+  logic uses_row;
+  logic uses_group;
+
+  assign stream_bypass = ram_write && ram_write_stream == stage_a_stream;
+  assign group_bypass = group_write && group_write_index == stage_a_access_group;
+  assign expect_written = stream_bypass || written[stage_a_stream];
+  assign expect_enable = stream_bypass ? write_enable : row_enable[stage_a_stream];
+  assign expect_group = stream_bypass ? write_group : row_group[stage_a_stream];
+  assign expect_rate = stream_bypass ? write_rate : row_rate[stage_a_stream];
+  assign expect_burst = stream_bypass ? write_burst : row_burst[stage_a_stream];
+  assign expect_e2f = stream_bypass ? write_e2f : row_e2f[stage_a_stream];
+  assign expect_bucket = stream_bypass ? write_bucket : row_bucket[stage_a_stream];
+  assign expect_pass = stream_bypass ? write_pass : row_pass[stage_a_stream];
+  assign expect_discard = stream_bypass ? write_discard : row_discard[stage_a_stream];
+  assign expect_group_valid = group_bypass || group_written[stage_a_access_group];
+  assign expect_group_time = group_bypass ? group_write_time : group_time[stage_a_access_group];
+
+  // Frames that run the update, and sweeps of configured streams, read B
+  assign uses_row = stage_a_valid && (stage_a_update || (stage_a_sweep && stage_a_active));
+  assign uses_group = stage_a_valid && (stage_a_update || stage_a_sweep);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,20 +285,47 @@ module nat_sched_checker #(
       credit_return && !kept |-> credit_count < COUNT_W'(NUM_DESCRIPTORS))
   else $error("nat_sched: credit returned to a full pool");
 
-  // Forwarding: stage A sees the last row written for its stream
+  // Descriptor credit across the link: every descriptor the scheduler took is a
+  // kept frame in W, an enqueue on the link, or outstanding at the descriptor manager
+  logic [COUNT_W+1:0] outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) outstanding <= '0;
+    else outstanding <= outstanding + (COUNT_W + 2)'(enqueue_valid) - (COUNT_W + 2)'(credit_return);
+  end
+
+  a_credit_conservation :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_a_valid && stage_a_update && written[stage_a_stream] |->
-      (shadow_hit ? (stage_a_bucket == write_bucket && stage_a_pass == write_pass
-                     && stage_a_discard == write_discard)
-                  : (stage_a_bucket == written_bucket[stage_a_stream]
-                     && stage_a_pass == written_pass[stage_a_stream]
-                     && stage_a_discard == written_discard[stage_a_stream])))
+      (COUNT_W + 2)'(credit_count) + (COUNT_W + 2)'(write_enqueue) + (COUNT_W + 2)'(enqueue_valid)
+      + outstanding == (COUNT_W + 2)'(NUM_DESCRIPTORS))
+  else
+    $error("nat_sched: credits, frames in flight and outstanding descriptors differ from the pool");
+
+  // Forwarding: stage A works on the state left by every older token
+  a_stage_a_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uses_row |-> expect_written && stage_a_bucket == expect_bucket
+      && stage_a_pass == expect_pass && stage_a_discard == expect_discard)
   else $error("nat_sched: stage A bucket or counters differ from the last write of the stream");
+
+  a_stage_a_settings :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uses_row && stage_a_update |-> stage_a_enable == expect_enable
+      && stage_a_group == expect_group && stage_a_access_group == expect_group
+      && stage_a_rate == expect_rate && stage_a_burst == expect_burst && stage_a_e2f == expect_e2f)
+  else $error("nat_sched: stage A settings differ from the last write of the stream");
+
+  a_stage_a_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uses_group |-> group_time_valid == expect_group_valid
+      && (!expect_group_valid || group_time_value == expect_group_time))
+  else $error("nat_sched: stage A group time differs from the last write of the group");
 
 endmodule
 
 bind nat_sched nat_sched_checker #(
     .NUM_STREAMS(NUM_STREAMS),
+    .NUM_GROUPS(NUM_GROUPS),
     .NUM_DESCRIPTORS(NUM_DESCRIPTORS),
     .PORT_W(PORT_W),
     .INGRESS_DEPTH(INGRESS_DEPTH),
@@ -272,11 +371,30 @@ bind nat_sched nat_sched_checker #(
     .lookups_settled(status.lookups_settled),
     .stage_a_valid(sa_valid),
     .stage_a_update(sa_update),
+    .stage_a_sweep(sa_sweep),
+    .stage_a_active(sa_active),
     .stage_a_stream(sa_stream),
     .stage_a_bucket(u_update.sa_bucket_now),
     .stage_a_pass(u_update.sa_pass_now),
     .stage_a_discard(u_update.sa_discard_now),
+    .stage_a_enable(sa_enable),
+    .stage_a_group(sa_group),
+    .stage_a_access_group(sa_access_group),
+    .stage_a_rate(sa_rate),
+    .stage_a_burst(sa_burst),
+    .stage_a_e2f(sa_e2f),
+    .group_time_valid(group.time_valid),
+    .group_time_value(group.time_value),
+    .write_enqueue(sw_valid && sw_enqueue),
+    .write_enable(sw_enable),
+    .write_group(sw_group),
+    .write_rate(sw_rate),
+    .write_burst(sw_burst),
+    .write_e2f(sw_e2f),
     .write_bucket(sw_bucket),
     .write_pass(sw_pass),
-    .write_discard(sw_discard)
+    .write_discard(sw_discard),
+    .group_write(group.write_valid),
+    .group_write_index(group.write_group),
+    .group_write_time(group.write_time)
 );

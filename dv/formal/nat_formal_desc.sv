@@ -240,38 +240,62 @@ module nat_formal_desc #(
   end
 `endif
 
-`ifndef FORMAL
-  // The same properties as concurrent assertions for simulation
-  a_conservation :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queued_total + free_total == TOTAL_W'(NUM_DESCRIPTORS));
+`ifdef NAT_FORMAL_COVER
+  // An index freed and handed out again, and an index back from the list RAM
+  logic freed_seen;
+  logic [INDEX_W-1:0] freed_index;
 
-  a_credits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      credits + queued_total + TOTAL_W'(u_desc.incoming_valid) == TOTAL_W'(NUM_DESCRIPTORS));
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freed_seen <= 1'b0;
+    end else if (u_desc.serve_valid && !freed_seen) begin
+      freed_seen  <= 1'b1;
+      freed_index <= u_desc.serve_head;
+    end
+  end
 
-  a_in_use_count :
-  assert property (@(posedge clk) disable iff (!rst_n) used_total == queued_total);
+  always_comb begin
+    if (rst_n) begin
+      c_reuse : cover (freed_seen && u_desc.incoming_valid && u_desc.allocate_index == freed_index);
+      c_spill_read : cover (u_desc.free_store_read != '0);
+    end
+  end
+`endif
 
-  a_allocate_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_desc.incoming_valid |-> !in_use[u_desc.allocate_index]);
+`ifdef NAT_FORMAL_COVER_FULL
+  // Every descriptor in use, then one freed and handed out again. The pool is filled
+  // before the first accept, which only narrows the search.
+  logic all_seen;
+  logic reuse_pending;
+  logic [INDEX_W-1:0] reuse_index;
 
-  a_release_used :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_desc.serve_valid |-> in_use[u_desc.serve_head]);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      all_seen <= 1'b0;
+      reuse_pending <= 1'b0;
+    end else begin
+      if (used_total == TOTAL_W'(NUM_DESCRIPTORS)) all_seen <= 1'b1;
+      if (all_seen && u_desc.serve_valid && !reuse_pending) begin
+        reuse_pending <= 1'b1;
+        reuse_index   <= u_desc.serve_head;
+      end
+    end
+  end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_order
-    a_install_next :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        head_bus.install_valid[lane] |->
-        !installed[head_bus.install_queue[lane]]
-        && installed_count[head_bus.install_queue[lane]] != enqueued[head_bus.install_queue[lane]]
-        && head_bus.install_buffer[lane] == payload_buffer(
-        installed_count[head_bus.install_queue[lane]]
-    ) && head_bus.install_time[lane] == payload_time(
-        installed_count[head_bus.install_queue[lane]]
-    ));
+  always_comb begin
+    if (rst_n && !all_seen) begin
+      assume (accept == '0);
+      assume (enqueue_valid == (credits != '0));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_all_in_use : cover (used_total == TOTAL_W'(NUM_DESCRIPTORS));
+      c_bank_dry : cover (u_desc.incoming_valid && !u_desc.available[u_desc.wanted_bank]);
+      c_reuse_after_full :
+      cover (reuse_pending && u_desc.incoming_valid && u_desc.allocate_index == reuse_index);
+    end
   end
 `endif
 

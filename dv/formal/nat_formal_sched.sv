@@ -321,27 +321,6 @@ module nat_formal_sched #(
     end
   end
 
-`ifndef FORMAL
-  // The same property as concurrent assertions for simulation
-  a_stage_a_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      uses_row |-> expect_written && u_sched.u_update.sa_bucket_now == expect_bucket
-      && u_sched.u_update.sa_pass_now == expect_pass
-      && u_sched.u_update.sa_discard_now == expect_discard);
-
-  a_stage_a_settings :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      uses_row && u_sched.sa_update |-> u_sched.sa_enable == expect_enable
-      && u_sched.sa_group == expect_group && u_sched.sa_access_group == expect_group
-      && u_sched.sa_rate == expect_rate && u_sched.sa_burst == expect_burst
-      && u_sched.sa_e2f == expect_e2f);
-
-  a_stage_a_group :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      uses_group |-> group_bus.time_valid == expect_group_valid
-      && (!expect_group_valid || group_bus.time_value == expect_group_time));
-`endif
-
 `ifdef NAT_FORMAL_COVER
   // Reachability of the forwarding case within the proof depth
   logic [1:0] update_seen;

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Run the SymbiYosys proofs and print one line per proof."""
+"""Run every task of the SymbiYosys files here and print one line per proof."""
 
 import argparse
 import concurrent.futures
+import glob
 import os
 import re
 import shutil
@@ -13,63 +14,42 @@ import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 
-# Proof name, sby file, task. Mode and depth come from the task's own configuration.
-PROOFS = [
-    ("desc_conservation", "nat_formal_desc.sby", "conservation"),
-    ("desc_unique", "nat_formal_desc.sby", "unique"),
-    ("desc_order", "nat_formal_desc.sby", "order"),
-    ("egress_order_2x2", "nat_formal_egress.sby", "order_2x2"),
-    ("egress_early_2x2", "nat_formal_egress.sby", "early_2x2"),
-    ("egress_early_1x4", "nat_formal_egress.sby", "early_1x4"),
-    ("egress_priority_2x2", "nat_formal_egress.sby", "priority_2x2"),
-    ("egress_priority_1x4", "nat_formal_egress.sby", "priority_1x4"),
-    ("egress_bound_1x4", "nat_formal_egress.sby", "bound_1x4"),
-    ("egress_bound_cover_1x4", "nat_formal_egress.sby", "bound_cover_1x4"),
-    ("sched_forwarding_2x2", "nat_formal_sched.sby", "forwarding"),
-    ("sched_forwarding_cover_2x2", "nat_formal_sched.sby", "cover"),
-]
+
+def sby(*arguments):
+    return subprocess.run(["sby", *arguments], capture_output=True, text=True, check=True,
+                          cwd=HERE).stdout
 
 
-def task_config(sby_file, task):
-    dump = subprocess.run(
-        ["sby", "--dumpcfg", sby_file, task], capture_output=True, text=True, check=True
-    ).stdout
-    # A task line overrides the common one, and comes later
-    mode = re.findall(r"^mode\s+(\S+)", dump, re.M)
-    depth = re.findall(r"^depth\s+(\d+)", dump, re.M)
-    return (mode[-1] if mode else "?", depth[-1] if depth else "-")
+def proofs():
+    # Proof name is the harness name without its prefix, then the task
+    for path in sorted(glob.glob(os.path.join(HERE, "nat_formal_*.sby"))):
+        harness = os.path.basename(path)[len("nat_formal_"):-len(".sby")]
+        for task in sby("--dumptasks", path).split():
+            config = sby("--dumpcfg", path, task)
+            # A task line overrides the common one, and comes later
+            mode = re.findall(r"^mode\s+(\S+)", config, re.M)
+            depth = re.findall(r"^depth\s+(\d+)", config, re.M)
+            yield f"{harness}_{task}", path, task, mode[-1], depth[-1] if depth else "-"
 
 
-def run_proof(name, sby_name, task, build, limit):
-    sby_file = os.path.join(HERE, sby_name)
+def run_proof(name, path, task, mode, depth, build, limit):
     work = os.path.join(build, name)
     shutil.rmtree(work, ignore_errors=True)
-    log_path = os.path.join(build, name + ".log")
-    mode, depth = task_config(sby_file, task)
     start = time.monotonic()
-    verdict = "ERROR"
-    with open(log_path, "w") as log:
-        process = subprocess.Popen(
-            ["sby", "-f", "-d", work, sby_file, task],
-            stdout=log,
-            stderr=subprocess.STDOUT,
-            cwd=HERE,
-            start_new_session=True,
-        )
+    with open(os.path.join(build, name + ".log"), "w+") as log:
+        process = subprocess.Popen(["sby", "-f", "-d", work, path, task], stdout=log,
+                                   stderr=subprocess.STDOUT, cwd=HERE, start_new_session=True)
         try:
             process.wait(timeout=limit)
+            log.seek(0)
+            done = re.findall(r"DONE \((\w+), rc=\d+\)", log.read())
+            verdict = done[-1] if done else "ERROR"
         except subprocess.TimeoutExpired:
+            # The solvers run in the session of sby, so stop them all
             os.killpg(process.pid, signal.SIGTERM)
             process.wait()
-            verdict = "UNDECIDED (time limit)"
-    elapsed = time.monotonic() - start
-    if verdict == "ERROR":
-        with open(log_path) as log:
-            text = log.read()
-        done = re.findall(r"DONE \((\w+), rc=\d+\)", text)
-        status = done[-1] if done else "ERROR"
-        verdict = {"PASS": "PASS", "FAIL": "FAIL", "UNKNOWN": "UNDECIDED"}.get(status, "ERROR")
-    return name, mode, depth, elapsed, verdict
+            verdict = "TIMEOUT"
+    return f"{name:32s} mode {mode:6s} depth {depth:>3s} {time.monotonic() - start:6.0f} s  {verdict}"
 
 
 def main():
@@ -85,23 +65,21 @@ def main():
         return 1
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
-    selected = [p for p in PROOFS if not args.proof or p[0] in args.proof]
+    selected = [proof for proof in proofs() if not args.proof or proof[0] in args.proof]
     if not selected:
         print("formal: no proof selected")
         return 1
 
-    results = []
+    passed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_proof, *p, build, args.limit) for p in selected]
+        futures = [pool.submit(run_proof, *proof, build, args.limit) for proof in selected]
         for future in concurrent.futures.as_completed(futures):
-            name, mode, depth, elapsed, verdict = future.result()
-            results.append(verdict)
-            print(f"{name:32s} mode {mode:6s} depth {depth:>3s} {elapsed:6.0f} s  {verdict}",
-                  flush=True)
+            line = future.result()
+            passed += line.endswith("  PASS")
+            print(line, flush=True)
 
-    passed = sum(verdict == "PASS" for verdict in results)
-    print(f"{passed} passed, {len(results) - passed} failed or undecided")
-    return 0 if passed == len(results) else 1
+    print(f"{passed} passed, {len(selected) - passed} failed, errored or out of time")
+    return 0 if passed == len(selected) else 1
 
 
 if __name__ == "__main__":

@@ -21,8 +21,9 @@ def sby(*arguments):
 
 
 def proofs():
-    # Proof name is the harness name without its prefix, then the task
-    for path in sorted(glob.glob(os.path.join(HERE, "nat_formal_*.sby"))):
+    # Proof name is the harness name without its prefix, then the task. The
+    # scheduler harnesses take longest, so they go first.
+    for path in sorted(glob.glob(os.path.join(HERE, "nat_formal_*.sby")), reverse=True):
         harness = os.path.basename(path)[len("nat_formal_"):-len(".sby")]
         for task in sby("--dumptasks", path).split():
             config = sby("--dumpcfg", path, task)

@@ -79,7 +79,7 @@ produced it.
 | Area and size, full size | | 66,351 um2 (macros 35,878), 227,308 cells, 35,458 flops | `make synth` |
 | Routed layout at the reduced size (1 port x 2 queues, 32 streams, 8 groups, 128 descriptors) | no negative slack, no DRC, all nets routed | setup +21.0 / +676.4 ps, hold +44.2 / +3.7 ps (slow / fast corner), 0 DRC, 0 unrouted, on an earlier revision of the RTL | `make pnr` |
 | Routed netlist equal to the RTL at that size | proved | equivalent, on the same revision | `make pnr` |
-| Bounded proofs at the formal sizes | all pass | 12 of 12, depths 7 to 24 | `make formal` |
+| Bounded proofs and covers at the formal sizes | all pass | 16 of 16: 11 proofs at depths 7 to 32 and 5 covers, 9 min 10 s with two at a time | `make formal` |
 | Line and branch coverage of the RTL | 90 % | 99.3 % of lines, 99.5 % of branches, on 38 of 59 top-level runs of an earlier revision of the RTL | `make coverage` |
 
 The two synthesis slacks bracket the result. The estimate places buffers on
@@ -95,7 +95,7 @@ up to about 150 ps between runs of nearly equal logic.
 | Full-size layout not run | The full design is about 230,000 cells; `make pnr` runs a reduced size, as the sign-off rules allow past 40,000 cells. Its figures predate the last timing changes and were not measured again. |
 | Plain timing of the full-size netlist misses by 68 ps | After two rounds of pipelining, the worst path is the egress age-matrix update from a port's install-lane copy (fan-out over 100 on one net); the layout estimate meets the clock by 12.6 ps. |
 | `make coverage` is not part of CI and has not completed a full run | A Verilator build of the testbench takes about 11 minutes and the long tests run for minutes each, so a full run exceeded 40 minutes on this machine; the figure above covers 38 of 59 runs and predates the last timing changes. |
-| The proofs are bounded | k-induction did not close on any harness; each proof states its depth in `dv/formal/README.rst`. The full top, the registers and the credit path between scheduler and descriptor manager are covered by simulation only. |
+| The proofs are bounded, and the descriptor proofs stop short of a full pool | k-induction with invariants for every descriptor did not finish on the descriptor harness; each proof states its mode and depth in `dv/formal/README.rst`. The descriptor proofs end before all 16 descriptors can be in use (step 18), which the covers reach beyond the proof depth. The full top and the registers are covered by simulation only. |
 | The watch follows local time only in steps under 2^40 LSB a cycle | The interface specification sets that limit; real time advances by about 2^17 LSB a cycle. |
 | A pending head more than 2^44 + 2^40 LSB ahead of local time at install is offered at once | No eligibility time the scheduler assigns can be that far ahead; the window is the specification's. |
 | Hold slack of the routed block at the fast corner is 3.7 ps | The clock uncertainty also applies to hold, and about 18,600 hold buffers were added. |

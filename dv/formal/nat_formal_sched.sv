@@ -293,27 +293,6 @@ module nat_formal_sched
     end
   end
 
-`ifndef FORMAL
-  // The same property as concurrent assertions for simulation
-  a_stage_a_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      uses_row |-> expect_written && u_sched.u_update.sa_bucket_now == expect_row.bucket
-      && u_sched.u_update.sa_pass_now == expect_row.pass
-      && u_sched.u_update.sa_discard_now == expect_row.discard);
-
-  a_stage_a_settings :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      uses_row && stage_a.meta.update |-> stage_a.row.enable == expect_row.enable
-      && stage_a.row.group == expect_row.group && stage_a.meta.access_group == expect_row.group
-      && stage_a.row.rate == expect_row.rate && stage_a.row.burst == expect_row.burst
-      && stage_a.row.e2f == expect_row.e2f);
-
-  a_stage_a_group :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      uses_group |-> group_bus.time_valid == expect_group_valid
-      && (!expect_group_valid || group_bus.time_value == expect_group_time));
-`endif
-
 `ifdef NAT_FORMAL_COVER
   // Reachability of the forwarding case within the proof depth
   logic [1:0] update_seen;

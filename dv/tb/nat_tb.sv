@@ -1731,26 +1731,29 @@ module nat_tb;
   `include "tests/nat_tests_egress.svh"
   `include "tests/nat_tests_registers.svh"
 
-  // Test selection and end
+  // Test selection and end. Each test runs in a process of its own, so that
+  // Verilator makes it a coroutine of its own: one coroutine holding every test
+  // takes the C++ compiler many minutes.
+  // verilog_format: off
   task automatic run_selected();
     case (test_name)
-      "example": test_example();
-      "copies": test_copies();
-      "random": test_random();
-      "line_rate": test_line_rate();
-      "dr1_single_queue": test_dr1_single_queue();
-      "dr2_backlog": test_dr2_backlog();
-      "dr7_release_all": test_dr7_release_all();
-      "wrap": test_wrap();
-      "back_to_back": test_back_to_back();
-      "residence_boundary": test_residence_boundary();
-      "burst_boundary": test_burst_boundary();
-      "arrival_window": test_arrival_window();
-      "rate_rewrite": test_rate_rewrite();
-      "class_priority": test_class_priority();
-      "heads_together": test_heads_together();
-      "reset_traffic": test_reset_traffic();
-      "apb_errors": test_apb_errors();
+      "example": fork test_example(); join
+      "copies": fork test_copies(); join
+      "random": fork test_random(); join
+      "line_rate": fork test_line_rate(); join
+      "dr1_single_queue": fork test_dr1_single_queue(); join
+      "dr2_backlog": fork test_dr2_backlog(); join
+      "dr7_release_all": fork test_dr7_release_all(); join
+      "wrap": fork test_wrap(); join
+      "back_to_back": fork test_back_to_back(); join
+      "residence_boundary": fork test_residence_boundary(); join
+      "burst_boundary": fork test_burst_boundary(); join
+      "arrival_window": fork test_arrival_window(); join
+      "rate_rewrite": fork test_rate_rewrite(); join
+      "class_priority": fork test_class_priority(); join
+      "heads_together": fork test_heads_together(); join
+      "reset_traffic": fork test_reset_traffic(); join
+      "apb_errors": fork test_apb_errors(); join
       default: begin
         bit found;
         run_shaping_test(test_name, found);
@@ -1760,6 +1763,7 @@ module nat_tb;
       end
     endcase
   endtask
+  // verilog_format: on
 
   function automatic longint unsigned watchdog_budget();
     case (test_name)

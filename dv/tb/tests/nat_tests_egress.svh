@@ -908,14 +908,14 @@ always @(posedge clk) nat_power_monitor_pkg::tick();
 task automatic run_egress_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "precision": test_precision();
-    "heads_cross_together": test_heads_cross_together();
-    "class0_behind_class1": test_class0_behind_class1();
-    "port_stall_3s": test_port_stall_3s();
-    "stall_4s_requeue": test_stall_4s_requeue();
-    "priority_every_cycle": test_priority_every_cycle();
-    "shared_queues_hol": test_shared_queues_hol();
-    "power_10pct": test_power_10pct();
+    "precision": fork test_precision(); join
+    "heads_cross_together": fork test_heads_cross_together(); join
+    "class0_behind_class1": fork test_class0_behind_class1(); join
+    "port_stall_3s": fork test_port_stall_3s(); join
+    "stall_4s_requeue": fork test_stall_4s_requeue(); join
+    "priority_every_cycle": fork test_priority_every_cycle(); join
+    "shared_queues_hol": fork test_shared_queues_hol(); join
+    "power_10pct": fork test_power_10pct(); join
     default: found = 1'b0;
   endcase
 endtask

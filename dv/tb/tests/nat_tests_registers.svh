@@ -1623,14 +1623,14 @@ endtask
 task automatic run_register_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "register_reset_values": test_register_reset_values();
-    "refusals": test_refusals();
-    "counters_random": test_counters_random();
-    "apb_with_traffic": test_apb_with_traffic();
-    "remap_under_traffic": test_remap_under_traffic(1'b0);
-    "remap_class_change": test_remap_under_traffic(1'b1);
-    "reset_mid_traffic": test_reset_mid_traffic();
-    "first_cycle_after_reset": test_first_cycle_after_reset();
+    "register_reset_values": fork test_register_reset_values(); join
+    "refusals": fork test_refusals(); join
+    "counters_random": fork test_counters_random(); join
+    "apb_with_traffic": fork test_apb_with_traffic(); join
+    "remap_under_traffic": fork test_remap_under_traffic(1'b0); join
+    "remap_class_change": fork test_remap_under_traffic(1'b1); join
+    "reset_mid_traffic": fork test_reset_mid_traffic(); join
+    "first_cycle_after_reset": fork test_first_cycle_after_reset(); join
     default: found = 1'b0;
   endcase
 endtask

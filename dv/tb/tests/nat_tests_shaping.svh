@@ -987,16 +987,16 @@ endtask
 task automatic run_shaping_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "rate_accuracy": test_rate_accuracy();
-    "burst_long_rate": test_burst_long_rate();
-    "group_clamp_unconfigured": test_group_clamp_unconfigured();
-    "copy_chain": test_copy_chain();
-    "example_multicast": test_example_multicast();
-    "same_stream_group": test_same_stream_group();
-    "rate_disable_enable": test_rate_disable_enable();
-    "unconfigured_read_random_ram": test_unconfigured_read_random_ram();
-    "burst_after_idle": test_burst_after_idle();
-    "sweep_idle_ram": test_sweep_idle_ram();
+    "rate_accuracy": fork test_rate_accuracy(); join
+    "burst_long_rate": fork test_burst_long_rate(); join
+    "group_clamp_unconfigured": fork test_group_clamp_unconfigured(); join
+    "copy_chain": fork test_copy_chain(); join
+    "example_multicast": fork test_example_multicast(); join
+    "same_stream_group": fork test_same_stream_group(); join
+    "rate_disable_enable": fork test_rate_disable_enable(); join
+    "unconfigured_read_random_ram": fork test_unconfigured_read_random_ram(); join
+    "burst_after_idle": fork test_burst_after_idle(); join
+    "sweep_idle_ram": fork test_sweep_idle_ram(); join
     default: found = 1'b0;
   endcase
 endtask

@@ -592,16 +592,19 @@ module nat_desc_tb;
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    // One process, and so one Verilator coroutine, for each test
+    // verilog_format: off
     case (test_name)
-      "desc_random": test_random();
-      "desc_dr1": test_dr1();
-      "desc_single_queue": test_single_queue();
-      "desc_dr7": test_dr7();
-      "desc_pool": test_pool();
-      "desc_reset": test_reset();
-      "desc_bank_free": test_bank_free();
+      "desc_random": fork test_random(); join
+      "desc_dr1": fork test_dr1(); join
+      "desc_single_queue": fork test_single_queue(); join
+      "desc_dr7": fork test_dr7(); join
+      "desc_pool": fork test_pool(); join
+      "desc_reset": fork test_reset(); join
+      "desc_bank_free": fork test_bank_free(); join
       default: fail($sformatf("unknown test %s", test_name));
     endcase
+    // verilog_format: on
     if (installed_total == 0) fail("no head was ever installed");
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else begin

@@ -1481,21 +1481,24 @@ module nat_sched_tb;
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    // One process, and so one Verilator coroutine, for each test
+    // verilog_format: off
     case (test_name)
-      "sched_random": test_random();
-      "sched_backpressure": test_backpressure();
-      "sched_same_group": test_same_group();
-      "sched_copies": test_copies();
-      "sched_burst_long": test_burst_long();
-      "sched_residence": test_residence();
-      "sched_window": test_window();
-      "sched_pool": test_pool();
-      "sched_commands": test_commands();
-      "sched_wrap": test_wrap();
-      "sched_command_ops": test_command_ops();
-      "sched_reset": test_reset();
+      "sched_random": fork test_random(); join
+      "sched_backpressure": fork test_backpressure(); join
+      "sched_same_group": fork test_same_group(); join
+      "sched_copies": fork test_copies(); join
+      "sched_burst_long": fork test_burst_long(); join
+      "sched_residence": fork test_residence(); join
+      "sched_window": fork test_window(); join
+      "sched_pool": fork test_pool(); join
+      "sched_commands": fork test_commands(); join
+      "sched_wrap": fork test_wrap(); join
+      "sched_command_ops": fork test_command_ops(); join
+      "sched_reset": fork test_reset(); join
       default: fail($sformatf("unknown test %s", test_name));
     endcase
+    // verilog_format: on
     $display(
         "bursts %0d, frames kept %0d unconfigured %0d unmapped %0d arrival %0d burst %0d residence %0d pool %0d chain %0d",
         bursts_checked, outcome_count[OUTCOME_KEPT], outcome_count[OUTCOME_UNCONFIGURED],

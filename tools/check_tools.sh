@@ -2,7 +2,7 @@
 # Fails when a tool that the checks call is missing
 set -u
 missing=0
-for tool in poppy gatesyn verilator slang sby yosys yosys-abc yices-smt2 python3 gcc make; do
+for tool in poppy gatesyn verilator verilator_coverage g++ slang sby yosys yosys-abc yices-smt2 python3 gcc make; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "missing tool: $tool" >&2
     missing=1

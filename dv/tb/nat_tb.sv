@@ -1731,9 +1731,9 @@ module nat_tb;
   `include "tests/nat_tests_egress.svh"
   `include "tests/nat_tests_registers.svh"
 
-  // Test selection and end. Each test runs in a process of its own, so that
-  // Verilator makes it a coroutine of its own: one coroutine holding every test
-  // takes the C++ compiler many minutes.
+  // Test selection and end. Each test runs in a process of its own, which the
+  // coverage build turns into a coroutine of its own: one coroutine holding
+  // every test takes the C++ compiler many minutes.
   // verilog_format: off
   task automatic run_selected();
     case (test_name)

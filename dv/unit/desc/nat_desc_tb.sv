@@ -592,7 +592,7 @@ module nat_desc_tb;
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;
-    // One process, and so one Verilator coroutine, for each test
+    // One process, and so one coroutine of the coverage build, for each test
     // verilog_format: off
     case (test_name)
       "desc_random": fork test_random(); join

@@ -76,13 +76,30 @@ MUTANT_BUILD := $(BUILD)/mutants
 mutants:
 	dv/mutants/run.sh $(MUTANT_BUILD)
 
-# Line, branch and cover-point coverage of every listed test, built once in Verilator
+# Every listed test and seed in Verilator, with line, branch and cover-point
+# coverage. Each bench is built once, and its runs start when its build is done.
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_JOBS ?= 8
+COVERAGE_JOBS ?= 4
+COVERAGE_KNOWN := $(wildcard dv/tests/known_issues*.txt) dv/coverage/known_issues.txt
+# The longest runs head the shaping list, so that list goes first
+COVERAGE_LISTS := dv/tests/test_list_shaping.txt \
+	$(filter-out dv/tests/test_list_shaping.txt,$(wildcard dv/tests/test_list*.txt))
+# The per-cycle code of the design runs about five times faster at -O1 than at
+# -O0, which repays the longer compile. Code run once stays at -O0.
+VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal --coverage-line --coverage-user \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(COVERAGE_JOBS) --output-groups 16 \
+	dv/coverage/coverage.vlt -F {filelist} --top-module {top} -Mdir {build}
+VERILATOR_RUN := {build}/V{top} +verilator+seed+{seed} +verilator+coverage+file+{run}.dat \
+	{options} {plusargs}
 
 .PHONY: coverage
 coverage:
-	python3 dv/coverage/run_coverage.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS)
+	NAT_SIM_BUILD='$(VERILATOR_BUILD)' NAT_SIM_CMD='$(VERILATOR_RUN)' \
+	  NAT_SIM_RANDOM_INIT='+verilator+rand+reset+2' \
+	  python3 dv/run_tests.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS) \
+	  --list $(COVERAGE_LISTS) --known $(COVERAGE_KNOWN); \
+	  status=$$?; python3 dv/coverage/run_coverage.py $(COVERAGE_BUILD) --known $(COVERAGE_KNOWN) \
+	  && exit $$status
 
 # SymbiYosys proofs at the formal sizes, one line per proof, two at a time
 FORMAL_BUILD := $(BUILD)/formal

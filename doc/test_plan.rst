@@ -10,24 +10,30 @@ the cover point that shows it was reached. Tests are run with
 ``make test TEST=<name>``. The formal proofs and the unit testbenches of the
 scheduler and the descriptor manager are not listed here.
 
-Coverage is measured with ``make coverage``. It builds the testbench once in
-Verilator, runs every test and seed of the test lists against that build,
-merges the results and reports the line and branch coverage of the RTL, file by
-file, together with every cover point. The target is 90% of lines and of
-branches. The cover points are in the testbench module ``nat_cover``, which is
-bound into ``nat_tb``. Points that read the reference model classify each
-descriptor from the model counter it moved, so they show what the model decided,
-never what the design did.
+Coverage is measured with ``make coverage``. It builds each testbench once in
+Verilator (the top-level bench and the two unit benches), runs every test and
+seed of the test lists against those builds, four at a time, merges the
+results and reports the line and branch coverage of the RTL, file by file,
+together with every cover point. The target is 90% of lines and of branches.
+The cover points are in the testbench module ``nat_cover``, which is bound into
+``nat_tb``. Points that read the reference model classify each descriptor from
+the model counter it moved, so they show what the model decided, never what the
+design did. Since every test also runs in Verilator, a test that fails there
+alone is a failing test. It is listed with its reason in
+``dv/coverage/known_issues.txt``, and the run reports it as known.
 
 Coverage measure
 ================
 
-A line counts as covered when every block on it has run at least once. A branch
-is each arm of an ``if``, ``case`` or conditional operator. The checker modules
-are left out of the figures, and every exclusion is listed with its reason in
-``dv/coverage/exclusions.txt``. A run that fails leaves no coverage behind, and
-the target fails when a run fails that is not a known issue, when a cover point
-is never hit, or when either figure is under 90%.
+A line counts as covered when every block on it has run at least once, in any
+parameter set of its module. A branch is each arm of an ``if``, ``case`` or
+conditional operator. The checker modules are left out of the figures, and
+every exclusion is listed with its reason in ``dv/coverage/exclusions.txt``. A
+run that fails leaves no coverage behind. The target fails when a run fails
+that is not a known issue, when a run that passed wrote no coverage, when an
+exclusion matches nothing, when a cover point is never hit, or when either
+figure is under 90%. The merged data and the annotated sources are left in
+``build/coverage``.
 
 Handshakes and reset
 ====================

@@ -1,9 +1,10 @@
 `verilator_config
-// Only the RTL and the cover points are measured, so the testbench itself carries no counters
-coverage_off -file "*/dv/tb/nat_tb.sv"
-coverage_off -file "*/dv/tb/nat_tb_pkg.sv"
-coverage_off -file "*/dv/tb/nat_model_pkg.sv"
-coverage_off -file "*/dv/tb/nat_*_bfm.sv"
-coverage_off -file "*/dv/tb/nat_tb_checker.sv"
-coverage_off -file "*/dv/tb/nat_power_monitor.sv"
-coverage_off -file "*/dv/tb/tests/*"
+// Only the RTL and the cover points are measured, so the testbenches carry no counters
+coverage_off -file "*dv/tb/nat_tb.sv"
+coverage_off -file "*dv/tb/nat_tb_pkg.sv"
+coverage_off -file "*dv/tb/nat_model_pkg.sv"
+coverage_off -file "*dv/tb/nat_*_bfm.sv"
+coverage_off -file "*dv/tb/nat_tb_checker.sv"
+coverage_off -file "*dv/tb/nat_power_monitor.sv"
+coverage_off -file "*dv/tb/tests/*"
+coverage_off -file "*dv/unit/*"

@@ -239,9 +239,8 @@ register unit shows them reached at the smaller size. Both classes of one port
 are never offered in the same cycle, because a class 0 offer is made only while
 its port has no eligible class 1 head, so that case has no cover point either.
 
-The first coverage run merged 38 of the 59 top-level runs, and the slowest
-tests had not finished. It reached 99.3% of lines (433 of 436) and 99.5% of
-branches (426 of 428). The lines not reached were the case of two heads of
-one port installed in the same cycle in the egress ordering, and the epoch of an
-eligibility time that falls before the latest wrap of local time. The unit
-testbenches run on their own tops and are not part of these figures.
+A full ``make coverage`` run merged all 102 runs of the lists (60 top-level
+and 42 unit runs), and every run passed in Verilator. It reached 99.8% of lines
+(461 of 462), 100% of branches (438 of 438) and all 100 cover points. The line
+not reached is the epoch of an eligibility time that falls before the latest
+wrap of local time, in the write-back stage of the scheduler.

@@ -56,9 +56,11 @@ The test command, which CI runs, is
 make lint elab test formal mutants
 ```
 
-`make test TEST=wrap SEED=3` runs one test with one seed. Other targets are
-`make formal`, `make coverage`, `make mutants`, `make synth` and `make pnr`. The
-tools and their versions are listed in `tools/README.rst`.
+`make test TEST=wrap SEED=3` runs one test with one seed and ends with its
+measured figures and their targets. `make coverage` runs every test and seed of
+the lists again in Verilator and reports line, branch and cover-point coverage.
+Other targets are `make formal`, `make mutants`, `make synth` and `make pnr`.
+The tools and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -80,7 +82,7 @@ produced it.
 | Routed layout at the reduced size (1 port x 2 queues, 32 streams, 8 groups, 128 descriptors) | no negative slack, no DRC, all nets routed | setup +21.0 / +676.4 ps, hold +44.2 / +3.7 ps (slow / fast corner), 0 DRC, 0 unrouted, on an earlier revision of the RTL | `make pnr` |
 | Routed netlist equal to the RTL at that size | proved | equivalent, on the same revision | `make pnr` |
 | Bounded proofs at the formal sizes | all pass | 12 of 12, depths 7 to 24 | `make formal` |
-| Line and branch coverage of the RTL | 90 % | 99.3 % of lines, 99.5 % of branches, on 38 of 59 top-level runs of an earlier revision of the RTL | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90 %, every point | 99.8 % of lines (461 of 462), 100 % of branches (438 of 438), 100 of 100 cover points, with all 102 runs passing in Verilator | `make coverage` |
 
 The two synthesis slacks bracket the result. The estimate places buffers on
 high-fanout nets as the layout does, while the plain timing leaves 100 and more
@@ -94,7 +96,7 @@ up to about 150 ps between runs of nearly equal logic.
 |---|---|
 | Full-size layout not run | The full design is about 230,000 cells; `make pnr` runs a reduced size, as the sign-off rules allow past 40,000 cells. Its figures predate the last timing changes and were not measured again. |
 | Plain timing of the full-size netlist misses by 68 ps | After two rounds of pipelining, the worst path is the egress age-matrix update from a port's install-lane copy (fan-out over 100 on one net); the layout estimate meets the clock by 12.6 ps. |
-| `make coverage` is not part of CI and has not completed a full run | A Verilator build of the testbench takes about 11 minutes and the long tests run for minutes each, so a full run exceeded 40 minutes on this machine; the figure above covers 38 of 59 runs and predates the last timing changes. |
+| `make coverage` takes longer than the half hour that CI aims at | It took 36 minutes with four jobs on a shared machine (load average 20 to 50 on 8 cores). The Verilator build of the top-level bench took 11 minutes of that and `rate_accuracy` alone 26 minutes, so that one run sets the length. |
 | The proofs are bounded | k-induction did not close on any harness; each proof states its depth in `dv/formal/README.rst`. The full top, the registers and the credit path between scheduler and descriptor manager are covered by simulation only. |
 | The watch follows local time only in steps under 2^40 LSB a cycle | The interface specification sets that limit; real time advances by about 2^17 LSB a cycle. |
 | A pending head more than 2^44 + 2^40 LSB ahead of local time at install is offered at once | No eligibility time the scheduler assigns can be that far ahead; the window is the specification's. |

@@ -767,8 +767,8 @@ endtask
 task automatic run_heads_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "heads_sweep": test_heads_sweep();
-    "heads_random": test_heads_random();
+    "heads_sweep": fork test_heads_sweep(); join
+    "heads_random": fork test_heads_random(); join
     default: found = 1'b0;
   endcase
 endtask

@@ -375,13 +375,17 @@ it I, and the two after it C and U.
        other. The pending flag and the 16 ahead bits are registered in the lane's
        result register with the queue and class, and the lane pair bit in a
        register of the port. The head register of the queue loads time, class
-       and payload at the end of C, with both flags still clear.
+       and payload at the end of C, with both flags still clear. A due install
+       also sets a flag of its queue in the port, so that selection in U starts
+       from one register per queue rather than from the lanes' shared result
+       registers.
    * - U
-     - The head's flag is written from the registered pending bit, and the age
-       matrix takes its new pairs from the registered ahead bits. A pending head
-       that enters ahead of the earliest one of its class is armed. A due head
-       can be selected into the offer register. A class 1 head found pending is
-       compared with ``now`` once more for the late flag.
+     - The head's pending flag is written from the registered pending bit, or
+       its eligible flag from the due flag, and the age matrix takes its new
+       pairs from the registered ahead bits. A pending head that enters ahead of
+       the earliest one of its class is armed. A due head can be selected into
+       the offer register. A class 1 head found pending is compared with
+       ``now`` once more for the late flag.
 
 The head is pending when the difference lies in (0, 2^44 + 2^40], which covers
 every time the scheduler can assign, and due otherwise. Only a zero epoch

@@ -43,6 +43,7 @@ module nat_egress_lane
     output logic [LOCAL_W-1:0] stage_local,
     output logic stage_class,
     output timestamp_t stage_time,
+    output logic stage_pending,
 
     // Classified install (cycle U)
     output logic result_valid,
@@ -98,6 +99,7 @@ module nat_egress_lane
   assign epoch_match = time_borrow ? (stage_epoch == epoch_t'(now_epoch + 1'b1))
       : (stage_epoch == now_epoch);
   assign pending = epoch_match && (time_ahead != '0) && (time_ahead <= PENDING_WINDOW);
+  assign stage_pending = pending;
 
   // Insertion compares against the port's heads. Pending times all lie within 2^45 of
   // local time, so the modular order is exact among them. Heads of the other class are

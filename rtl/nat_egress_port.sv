@@ -99,6 +99,7 @@ module nat_egress_port
   logic [LANES-1:0][LOCAL_W-1:0] stage_local;
   logic [LANES-1:0] stage_class;
   timestamp_t [LANES-1:0] stage_time;
+  logic [LANES-1:0] stage_pending;
   logic [LANES-1:0] result_valid;
   logic [LANES-1:0][LOCAL_W-1:0] result_local;
   logic [LANES-1:0] result_class;
@@ -130,6 +131,7 @@ module nat_egress_port
         .stage_local(stage_local[lane]),
         .stage_class(stage_class[lane]),
         .stage_time(stage_time[lane]),
+        .stage_pending(stage_pending[lane]),
         .result_valid(result_valid[lane]),
         .result_local(result_local[lane]),
         .result_class(result_class[lane]),
@@ -175,6 +177,7 @@ module nat_egress_port
   logic [QUEUES_PER_PORT-1:0] load;
   logic [QUEUES_PER_PORT-1:0][LANES-1:0] update_lane;
   logic [QUEUES_PER_PORT-1:0] update_pending;
+  logic [QUEUES_PER_PORT-1:0] install_due;
   logic [QUEUES_PER_PORT-1:0] become_eligible;
 
   for (genvar slot = 0; slot < QUEUES_PER_PORT; slot++) begin : g_head
@@ -195,13 +198,17 @@ module nat_egress_port
     assign from_second = load_lane[slot][1];
     assign mark[slot] = mark_valid && (mark_queue == LOCAL_W'(slot));
     assign update_pending[slot] = |(update_lane[slot] & result_pending);
-    assign become_eligible[slot] = |(update_lane[slot] & ~result_pending) || mark[slot];
+    assign become_eligible[slot] = install_due[slot] || mark[slot];
 
+    // A due install is decoded in C and registered for U, so the offer selection
+    // starts from one flop per queue instead of the lanes' shared result registers
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        install_due[slot]   <= 1'b0;
         head_pending[slot]  <= 1'b0;
         head_eligible[slot] <= 1'b0;
       end else begin
+        install_due[slot]   <= |(load_lane[slot] & ~stage_pending);
         head_pending[slot]  <= update_pending[slot] || (head_pending[slot] && !mark[slot]);
         head_eligible[slot] <= become_eligible[slot] || (head_eligible[slot] && !accept[slot]);
       end

@@ -667,12 +667,14 @@ Registers
 =========
 
 Every transfer is decoded in its setup cycle, which decides whether the address
-is mapped and writable and also registers the address. In the access cycle the
-read data is selected from that registered address, which keeps the table
-multiplexers off the APB input paths. A plain register therefore completes
-without a wait state. A stream command goes through the staging registers. Its
-write holds ``pready`` low through the ``e2f`` multiply, the wait for a pipeline
-slot and the token's write-back, and the response carries the row for a READ.
+is mapped and writable and also registers the address with its decode, that is
+the table it falls into, if any, and a copy of the index for each table. In the
+access cycle the read data is selected from these registers, which keeps the
+table multiplexers off the APB input paths and the address compares off
+``prdata``. A plain register therefore completes without a wait state. A stream
+command goes through the staging registers. Its write holds ``pready`` low
+through the ``e2f`` multiply, the wait for a pipeline slot and the token's
+write-back, and the response carries the row for a READ.
 
 The ``e2f`` multiplier takes one bit of ``burst`` per cycle and keeps the partial
 product in carry-save form, so a step is one full-adder row with no carry chain.

@@ -172,10 +172,12 @@ module nat_regs #(
   // Access rights, decoded in the setup cycle
   logic mapped;
   logic writable;
+  logic in_table;
 
   always_comb begin
     mapped   = 1'b1;
     writable = 1'b0;
+    in_table = 1'b0;
     case (paddr)
       REG_ID, REG_VERSION, REG_POOL_FREE, REG_STREAM_E2F_LO, REG_STREAM_E2F_HI,
       REG_STREAM_BUCKET_LO, REG_STREAM_BUCKET_HI, REG_STREAM_PASS, REG_STREAM_DISCARD,
@@ -187,20 +189,19 @@ module nat_regs #(
       default: begin
         mapped   = in_mrt || in_qmap || in_occupancy || in_owner;
         writable = in_mrt || in_qmap;
+        in_table = 1'b1;
       end
     endcase
   end
 
-  // Read address, registered in the setup cycle. The read data is selected from it
-  // in the access cycle, which keeps the table multiplexers off the input paths.
+  // Read address, registered in the setup cycle with its decode. The read data is
+  // selected from them in the access cycle, which keeps the table multiplexers off
+  // the input paths and the address compares off the output paths.
   logic [APB_ADDR_W-1:0] read_address;
-  logic read_aligned;
-  logic [REGION_W-1:0] read_region;
-  logic [TABLE_INDEX_W-1:0] read_index;
   logic [KEY_W-1:0] read_key;
-  logic [PORT_W-1:0] read_key_egress;
-  logic [PORT_W-1:0] read_key_ingress;
   logic [QUEUE_W-1:0] read_queue;
+  logic [GROUP_W-1:0] read_group;
+  logic read_table;
   logic read_mrt;
   logic read_qmap;
   logic read_occupancy;
@@ -208,7 +209,7 @@ module nat_regs #(
   logic address_clk;
 
   nat_clock_gate #(
-      .FLOPS(APB_ADDR_W)
+      .FLOPS(APB_ADDR_W + 5 + GROUP_W + KEY_W + QUEUE_W)
   ) u_address_gate (
       .clk(clk),
       .enable(start),
@@ -216,86 +217,86 @@ module nat_regs #(
       .gated_clk(address_clk)
   );
 
+  // Each table gets its own copy of the index, loaded only for a read of that table,
+  // so that no one register drives the select lines of all three multiplexers
   always_ff @(posedge address_clk) begin
-    if (start) read_address <= paddr;
+    if (start) begin
+      read_address   <= paddr;
+      read_table     <= in_table;
+      read_mrt       <= in_mrt;
+      read_qmap      <= in_qmap;
+      read_occupancy <= in_occupancy;
+      read_owner     <= in_owner;
+      if (in_mrt) read_group <= table_group;
+      if (in_qmap) read_key <= table_key;
+      if (in_owner) read_queue <= QUEUE_W'(table_index);
+    end
   end
 
-  assign read_aligned = (read_address[TABLE_INDEX_LSB-1:0] == '0);
-  assign read_region = read_address[APB_ADDR_W-1:REGION_LSB];
-  assign read_index = read_address[REGION_LSB-1:TABLE_INDEX_LSB];
-  assign read_key = KEY_W'(read_index);
-  assign read_key_egress = read_key[KEY_W-1-:PORT_W];
-  assign read_key_ingress = read_key[CLASS_W+:PORT_W];
-  assign read_queue = QUEUE_W'(read_index);
-
-  assign read_mrt = read_aligned && (read_region == REG_GROUP_MRT_BASE[APB_ADDR_W-1:REGION_LSB]) &&
-      (32'(read_index) < NUM_GROUPS);
-  assign read_qmap = read_aligned && (read_region == REG_QMAP_BASE[APB_ADDR_W-1:REGION_LSB]) &&
-      (32'(read_index) < NUM_KEYS) && (32'(read_key_egress) < NUM_PORTS) &&
-      (32'(read_key_ingress) < NUM_PORTS);
-  assign read_occupancy = read_aligned &&
-      (read_region == REG_QUEUE_OCCUPANCY_BASE[APB_ADDR_W-1:REGION_LSB]) &&
-      (32'(read_index) < NUM_QUEUES);
-  assign read_owner = read_aligned &&
-      (read_region == REG_QUEUE_OWNER_BASE[APB_ADDR_W-1:REGION_LSB]) &&
-      (32'(read_index) < NUM_QUEUES);
-
-  assign status.occupancy_queue = read_queue;
+  assign status.occupancy_queue = read_address[TABLE_INDEX_LSB+:QUEUE_W];
 
   // Read data, selected in the access cycle
   mrt_t mrt_read_value;
+  logic [APB_DATA_W-1:0] register_value;
+  logic [APB_DATA_W-1:0] table_value;
   logic [APB_DATA_W-1:0] read_value;
 
   always_comb begin
-    read_value = '0;
+    register_value = '0;
     case (read_address)
-      REG_ID: read_value = ID_VALUE;
-      REG_VERSION: read_value = VERSION_VALUE;
+      REG_ID: register_value = ID_VALUE;
+      REG_VERSION: register_value = VERSION_VALUE;
       REG_CONTROL: begin
-        read_value[CONTROL_GATE_ENABLE_BIT] = gate_enable;
-        read_value[CONTROL_GATE_TEST_BIT]   = gate_test;
+        register_value[CONTROL_GATE_ENABLE_BIT] = gate_enable;
+        register_value[CONTROL_GATE_TEST_BIT]   = gate_test;
       end
-      REG_STATUS: read_value = APB_DATA_W'(status_code);
-      REG_SWEEP_INTERVAL: read_value = APB_DATA_W'(sweep_interval);
-      REG_POOL_FREE: read_value = APB_DATA_W'(status.pool_free);
+      REG_STATUS: register_value = APB_DATA_W'(status_code);
+      REG_SWEEP_INTERVAL: register_value = APB_DATA_W'(sweep_interval);
+      REG_POOL_FREE: register_value = APB_DATA_W'(status.pool_free);
       REG_STREAM_COMMAND: begin
-        read_value[COMMAND_STREAM_W-1:0] = result_command_stream;
-        read_value[COMMAND_OP_LSB+:2] = result_command_op;
+        register_value[COMMAND_STREAM_W-1:0] = result_command_stream;
+        register_value[COMMAND_OP_LSB+:2] = result_command_op;
       end
-      REG_STREAM_RATE_LO: read_value = stage_rate[RATE_LO_W-1:0];
-      REG_STREAM_RATE_HI: read_value = APB_DATA_W'(stage_rate[RATE_W-1:RATE_LO_W]);
-      REG_STREAM_BURST: read_value = APB_DATA_W'(stage_burst);
+      REG_STREAM_RATE_LO: register_value = stage_rate[RATE_LO_W-1:0];
+      REG_STREAM_RATE_HI: register_value = APB_DATA_W'(stage_rate[RATE_W-1:RATE_LO_W]);
+      REG_STREAM_BURST: register_value = APB_DATA_W'(stage_burst);
       REG_STREAM_CONFIG: begin
-        read_value[CONFIG_GROUP_W-1:0] = stage_group;
-        read_value[CONFIG_ENABLE_BIT] = stage_enable;
-        read_value[CONFIG_CONFIGURED_BIT] = result_configured;
+        register_value[CONFIG_GROUP_W-1:0] = stage_group;
+        register_value[CONFIG_ENABLE_BIT] = stage_enable;
+        register_value[CONFIG_CONFIGURED_BIT] = result_configured;
       end
-      REG_STREAM_E2F_LO: read_value = result_e2f[31:0];
-      REG_STREAM_E2F_HI: read_value = APB_DATA_W'(result_e2f[E2F_W-1:32]);
-      REG_STREAM_BUCKET_LO: read_value = result_bucket[31:0];
-      REG_STREAM_BUCKET_HI: read_value = APB_DATA_W'(result_bucket[TIME_W-1:32]);
-      REG_STREAM_PASS: read_value = result_pass;
-      REG_STREAM_DISCARD: read_value = result_discard;
-      REG_COUNT_UNCONFIGURED: read_value = count_unconfigured;
-      REG_COUNT_UNMAPPED: read_value = count_unmapped;
-      REG_COUNT_ARRIVAL: read_value = count_arrival;
-      REG_COUNT_POOL: read_value = count_pool;
-      default: begin
-        if (read_mrt) read_value = APB_DATA_W'(mrt_read_value);
-        if (read_qmap) begin
-          read_value[QMAP_QUEUE_W-1:0] = QMAP_QUEUE_W'(qmap_queue[read_key]);
-          read_value[QMAP_VALID_BIT]   = qmap_valid[read_key];
-        end
-        if (read_occupancy) read_value = APB_DATA_W'(status.occupancy_count);
-        if (read_owner && owner_valid[read_queue]) begin
-          read_value[0] = owner_class[read_queue];
-          read_value[OWNER_INGRESS_LSB+:OWNER_PORT_W] = OWNER_PORT_W'(owner_ingress[read_queue]);
-          read_value[OWNER_EGRESS_LSB+:OWNER_PORT_W] = OWNER_PORT_W'(owner_egress[read_queue]);
-          read_value[OWNER_VALID_BIT] = 1'b1;
-        end
-      end
+      REG_STREAM_E2F_LO: register_value = result_e2f[31:0];
+      REG_STREAM_E2F_HI: register_value = APB_DATA_W'(result_e2f[E2F_W-1:32]);
+      REG_STREAM_BUCKET_LO: register_value = result_bucket[31:0];
+      REG_STREAM_BUCKET_HI: register_value = APB_DATA_W'(result_bucket[TIME_W-1:32]);
+      REG_STREAM_PASS: register_value = result_pass;
+      REG_STREAM_DISCARD: register_value = result_discard;
+      REG_COUNT_UNCONFIGURED: register_value = count_unconfigured;
+      REG_COUNT_UNMAPPED: register_value = count_unmapped;
+      REG_COUNT_ARRIVAL: register_value = count_arrival;
+      REG_COUNT_POOL: register_value = count_pool;
+      default: ;
     endcase
   end
+
+  always_comb begin
+    table_value = '0;
+    if (read_mrt) table_value = APB_DATA_W'(mrt_read_value);
+    if (read_qmap) begin
+      table_value[QMAP_QUEUE_W-1:0] = QMAP_QUEUE_W'(qmap_queue[read_key]);
+      table_value[QMAP_VALID_BIT]   = qmap_valid[read_key];
+    end
+    if (read_occupancy) table_value = APB_DATA_W'(status.occupancy_count);
+    if (read_owner && owner_valid[read_queue]) begin
+      table_value[0] = owner_class[read_queue];
+      table_value[OWNER_INGRESS_LSB+:OWNER_PORT_W] = OWNER_PORT_W'(owner_ingress[read_queue]);
+      table_value[OWNER_EGRESS_LSB+:OWNER_PORT_W] = OWNER_PORT_W'(owner_egress[read_queue]);
+      table_value[OWNER_VALID_BIT] = 1'b1;
+    end
+  end
+
+  // An address of a fixed register never reads a table
+  assign read_value = read_table ? table_value : register_value;
 
   // Checks made in the setup cycle
   logic [COMMAND_STREAM_W-1:0] write_stream;
@@ -625,7 +626,7 @@ module nat_regs #(
       .write_valid(write_accept && in_mrt),
       .write_group(table_group),
       .write_value(pwdata[MRT_W-1:0]),
-      .read_group(GROUP_W'(read_index)),
+      .read_group(read_group),
       .read_value(mrt_read_value),
       .lookup_group(tables.mrt_group),
       .lookup_value(tables.mrt_value)

@@ -375,13 +375,17 @@ it I, and the two after it C and U.
        other. The pending flag and the 16 ahead bits are registered in the lane's
        result register with the queue and class, and the lane pair bit in a
        register of the port. The head register of the queue loads time, class
-       and payload at the end of C, with both flags still clear.
+       and payload at the end of C, with both flags still clear. A due install
+       also sets a flag of its queue in the port, so that selection in U starts
+       from one register per queue rather than from the lanes' shared result
+       registers.
    * - U
-     - The head's flag is written from the registered pending bit, and the age
-       matrix takes its new pairs from the registered ahead bits. A pending head
-       that enters ahead of the earliest one of its class is armed. A due head
-       can be selected into the offer register. A class 1 head found pending is
-       compared with ``now`` once more for the late flag.
+     - The head's pending flag is written from the registered pending bit, or
+       its eligible flag from the due flag, and the age matrix takes its new
+       pairs from the registered ahead bits. A pending head that enters ahead of
+       the earliest one of its class is armed. A due head can be selected into
+       the offer register. A class 1 head found pending is compared with
+       ``now`` once more for the late flag.
 
 The head is pending when the difference lies in (0, 2^44 + 2^40], which covers
 every time the scheduler can assign, and due otherwise. Only a zero epoch
@@ -663,12 +667,14 @@ Registers
 =========
 
 Every transfer is decoded in its setup cycle, which decides whether the address
-is mapped and writable and also registers the address. In the access cycle the
-read data is selected from that registered address, which keeps the table
-multiplexers off the APB input paths. A plain register therefore completes
-without a wait state. A stream command goes through the staging registers. Its
-write holds ``pready`` low through the ``e2f`` multiply, the wait for a pipeline
-slot and the token's write-back, and the response carries the row for a READ.
+is mapped and writable and also registers the address with its decode, that is
+the table it falls into, if any, and a copy of the index for each table. In the
+access cycle the read data is selected from these registers, which keeps the
+table multiplexers off the APB input paths and the address compares off
+``prdata``. A plain register therefore completes without a wait state. A stream
+command goes through the staging registers. Its write holds ``pready`` low
+through the ``e2f`` multiply, the wait for a pipeline slot and the token's
+write-back, and the response carries the row for a READ.
 
 The ``e2f`` multiplier takes one bit of ``burst`` per cycle and keeps the partial
 product in carry-save form, so a step is one full-adder row with no carry chain.

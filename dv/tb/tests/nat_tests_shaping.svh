@@ -241,20 +241,29 @@ task automatic shaping_run_lanes();
   end
 endtask
 
-// Rate accuracy at four rates and the burst-long case, in two runs of lanes with like frame times
-task automatic test_rate_accuracy();
+// Rate accuracy at 0.1 ns per bit and the burst-long case, lanes of about 55 ns per frame
+task automatic test_rate_accuracy_fast();
   longint unsigned window;
   window = SHAPING_RATE_WINDOW;
   void'($value$plusargs("RATE_WINDOW=%d", window));
   set_sweep_interval(16);
 
-  // About 55 ns per frame. At 0.1 ns per bit a 69-byte frame rounds L up by 0.94 LSB.
+  // At 0.1 ns per bit a 69-byte frame rounds L up by 0.94 LSB
   shaping_lanes.delete();
   shaping_add_lane("ns_per_bit_0p1", 300, 0, 0, 69, 2 * 8 * 69, 1, 10, window);
   shaping_add_lane("burst_long", 301, 1, 1, 65, 8 * 65, 1_677_728 * 2 + 1, 64'd1 << 25, window);
   shaping_run_lanes();
+  drain(100 * US);
+  check_global_counters();
+endtask
 
-  // About 84 us per frame
+// Rate accuracy at 1.0, 8.0 and 500/3 ns per bit, lanes of about 84 us per frame
+task automatic test_rate_accuracy_slow();
+  longint unsigned window;
+  window = SHAPING_RATE_WINDOW;
+  void'($value$plusargs("RATE_WINDOW=%d", window));
+  set_sweep_interval(16);
+
   shaping_lanes.delete();
   shaping_add_lane("ns_per_bit_1", 302, 2, 2, 10500, 2 * 8 * 10500, 1, 1, window);
   shaping_add_lane("ns_per_bit_8", 303, 3, 3, 1313, 2 * 8 * 1313, 8, 1, window);
@@ -987,7 +996,8 @@ endtask
 task automatic run_shaping_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "rate_accuracy": fork test_rate_accuracy(); join
+    "rate_accuracy_fast": fork test_rate_accuracy_fast(); join
+    "rate_accuracy_slow": fork test_rate_accuracy_slow(); join
     "burst_long_rate": fork test_burst_long_rate(); join
     "group_clamp_unconfigured": fork test_group_clamp_unconfigured(); join
     "copy_chain": fork test_copy_chain(); join
@@ -1004,7 +1014,8 @@ endtask
 // Cycle budget of a test in this file, 0 for the default
 function automatic longint unsigned shaping_budget(string name);
   case (name)
-    "rate_accuracy": return 4_000_000;
+    "rate_accuracy_fast": return 4_000_000;
+    "rate_accuracy_slow": return 4_000_000;
     "burst_long_rate": return 2_000_000;
     "group_clamp_unconfigured": return 600_000;
     "unconfigured_read_random_ram": return 1_500_000;

@@ -53,9 +53,11 @@ in `doc/test_plan.rst`.
 The test command, which CI runs, is
 
 ```
-make lint elab test formal mutants
+make -j2 -O coverage lint elab test formal mutants
 ```
 
+Make runs two targets at a time, so the Verilator coverage run of the whole
+suite goes on beside the others, and `-O` keeps each target's output together.
 `make test TEST=wrap SEED=3` runs one test with one seed and ends with its
 measured figures and their targets. `make coverage` runs every test and seed of
 the lists again in Verilator and reports line, branch and cover-point coverage.

@@ -48,11 +48,6 @@ module nat_egress
     $error("QUEUES_PER_PORT must be a power of two and at least 2");
   end
 
-  // Pending flags of all heads, read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_QUEUES-1:0] head_pending;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Payload staging of the install lanes. The fields may come straight from the data
   // RAM, so they are registered before they fan out to the head registers.
   buffer_t [LANES-1:0] lane_buffer;
@@ -133,7 +128,6 @@ module nat_egress
         .earliest_time(watch.earliest_time[port]),
         .earliest_displaced(watch.earliest_displaced[port]),
         .class1_late(watch.class1_late[port]),
-        .head_pending(head_pending[BASE+:QUEUES_PER_PORT]),
         .offer_valid(port_offer_valid),
         .offer_ready(offer_ready[NUM_CLASSES*port+:NUM_CLASSES]),
         .offer_buffer(port_offer_buffer),

@@ -52,9 +52,6 @@ module nat_egress_port
     output logic [NUM_CLASSES-1:0] earliest_displaced,
     output logic class1_late,
 
-    // Pending flags of the heads
-    output logic [QUEUES_PER_PORT-1:0] head_pending,
-
     // Offers by class, and accepts by queue
     output logic [NUM_CLASSES-1:0] offer_valid,
     input logic [NUM_CLASSES-1:0] offer_ready,
@@ -86,6 +83,7 @@ module nat_egress_port
     return index;
   endfunction
 
+  logic [QUEUES_PER_PORT-1:0] head_pending;
   logic [QUEUES_PER_PORT-1:0] head_eligible;
   logic [QUEUES_PER_PORT-1:0] head_class;
   timestamp_t [QUEUES_PER_PORT-1:0] head_time;

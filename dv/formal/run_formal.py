@@ -24,7 +24,10 @@ PROOFS = [
     ("egress_priority_2x2", "nat_formal_egress.sby", "priority_2x2"),
     ("egress_priority_1x4", "nat_formal_egress.sby", "priority_1x4"),
     ("egress_bound_1x4", "nat_formal_egress.sby", "bound_1x4"),
+    ("egress_cover_2x2", "nat_formal_egress.sby", "cover_2x2"),
     ("egress_bound_cover_1x4", "nat_formal_egress.sby", "bound_cover_1x4"),
+    ("egress_rearm_cover_2x2", "nat_formal_egress.sby", "rearm_cover_2x2"),
+    ("egress_rearm_cover_1x4", "nat_formal_egress.sby", "rearm_cover_1x4"),
     ("sched_forwarding_2x2", "nat_formal_sched.sby", "forwarding"),
     ("sched_forwarding_cover_2x2", "nat_formal_sched.sby", "cover"),
 ]

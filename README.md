@@ -72,14 +72,14 @@ produced it.
 | Release precision, worst head over every test | within 6 cycles | 5 cycles | `make test` (`release_delay_max`) |
 | Long-term rate at 0.1, 1.0, 8.0 and 500/3 ns per bit, 100,000 frames each | never above, at most 1 ppm below | -0.498, 0.000, 0.000 and -0.0002 ppm | `make test TEST=rate_accuracy` |
 | Long-term rate, frames one burst long near 10 Gb/s | never above, at most 1 ppm below | -0.806 ppm | `make test TEST=burst_long_rate` |
-| Flop-cycles with the bank enable active, 10 % load on 200 streams | at most 12 % | 2.07 % | `make test TEST=power_10pct` |
+| Flop-cycles with the bank enable active, 10 % load on 200 streams | at most 12 % | 2.27 % | `make test TEST=power_10pct` |
 | SRAM select, busiest RAM, same load | at most 5 % of cycles | 1.85 % (group RAM), 1.65 % (stream RAM) | `make test TEST=power_10pct` |
 | Eligibility times bit-exact with the model, (b, r) curve of every stream | no mismatch, no excess | none in any test | `make test` |
-| Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +12.6 ps layout estimate, -68.1 ps plain timing of unbuffered nets | `make synth` |
-| Area and size, full size | | 66,351 um2 (macros 35,878), 227,308 cells, 35,458 flops | `make synth` |
+| Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +12.6 ps layout estimate, -68.1 ps plain timing of unbuffered nets, before the registered watch and egress compares | `make synth` |
+| Area and size, full size | | 66,351 um2 (macros 35,878), 227,308 cells, 35,458 flops, before the registered watch and egress compares (35,890 flops with them) | `make synth` |
 | Routed layout at the reduced size (1 port x 2 queues, 32 streams, 8 groups, 128 descriptors) | no negative slack, no DRC, all nets routed | setup +21.0 / +676.4 ps, hold +44.2 / +3.7 ps (slow / fast corner), 0 DRC, 0 unrouted, on an earlier revision of the RTL | `make pnr` |
 | Routed netlist equal to the RTL at that size | proved | equivalent, on the same revision | `make pnr` |
-| Bounded proofs at the formal sizes | all pass | 12 of 12, depths 7 to 24 | `make formal` |
+| Bounded proofs at the formal sizes | all pass | 15 of 15, depths 7 to 24 | `make formal` |
 | Line and branch coverage of the RTL | 90 % | 99.3 % of lines, 99.5 % of branches, on 38 of 59 top-level runs of an earlier revision of the RTL | `make coverage` |
 
 The two synthesis slacks bracket the result. The estimate places buffers on

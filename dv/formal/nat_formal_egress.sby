@@ -17,7 +17,7 @@ order: depth 9
 early_2x2: depth 7
 early_1x4: depth 8
 priority_2x2: depth 12
-priority_1x4: depth 7
+priority_1x4: depth 9
 bound: depth 10
 cover: mode cover
 cover: depth 9

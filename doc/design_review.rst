@@ -5,8 +5,9 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had only the
 requirements and the plan. Each finding came with a failing case, and the plan
 was fixed before design work started. A second review of the plan added the
-cases SR-1 to SR-5. Every row names the test or run that covers it, and every
-named test passes. Tests are selected with ``make test TEST=<name>``.
+cases SR-1 to SR-5. The last column names the tests of the test lists
+(``make test TEST=<name>``) and the proofs of ``make formal`` that cover each
+row. A proof is bounded, and its depth is given with the proofs.
 
 First review
 ============
@@ -27,23 +28,24 @@ First review
      - high
      - The dequeue reads ``link[head]`` and then ``data[link[head]]``. An
        enqueue meeting a dequeue of the same queue is ordered after it.
-     - ``dr1_single_queue``, ``desc_dr1``
+     - ``dr1_single_queue``, ``desc_dr1``, proof ``desc_order``
    * - DR-2
      - With a backlogged stream on one queue, the next head becomes the earliest
        pending head while the armed register still holds the passed time of the
        head before it, so it fires at once.
      - high
-     - The armed time has a valid bit, cleared on a fire and whenever a head
-       enters ahead of the earliest one. A bound assertion checks that a valid
-       armed head is always the earliest pending head.
-     - ``dr2_backlog``
+     - The armed time has a valid bit, cleared on a fire, and a head that
+       enters ahead of the armed one replaces it. A bound assertion checks that
+       a valid armed head is always the earliest pending head.
+     - ``dr2_backlog``, proofs ``egress_early_2x2`` and ``egress_early_1x4``
    * - DR-3
      - Class 0 and class 1 heads of one port cross together. The class 0 head is
        marked first and taken, and the class 1 head waits a frame.
      - medium
      - The watch keeps one armed head per class (see SR-4), so heads of the two
        classes are never ranked against each other.
-     - ``class_priority``, ``heads_cross_together``
+     - ``class_priority``, ``heads_cross_together``, proofs
+       ``egress_priority_2x2`` and ``egress_priority_1x4``
    * - DR-4
      - The customer's example multicast to two ports charges stream 17 once per
        copy, so frame 2 of port 4 is discarded.
@@ -56,7 +58,8 @@ First review
        same group" hands stream 18 the bucket of stream 17.
      - high
      - The bucket and counters forward by stream, the group time by group.
-     - ``back_to_back``, ``same_stream_group``, ``sched_same_group``
+     - ``back_to_back``, ``same_stream_group``, ``sched_same_group``, proof
+       ``sched_forwarding``
    * - DR-6
      - A disable and enable, or a rate rewrite, with frames queued refills the
        bucket and breaks (b, r).
@@ -68,7 +71,8 @@ First review
        FIFO overflows, leaking descriptors.
      - high
      - A pending-dequeue mask with one bit per queue, served one per cycle.
-     - ``dr7_release_all``
+     - ``dr7_release_all``, ``desc_dr7``, proofs ``desc_conservation`` and
+       ``pool_conservation``
    * - DR-8
      - A port stalls for over 2.15 s. Times of its eligible heads no longer
        order, and a late install reads as a future time.
@@ -82,12 +86,14 @@ First review
      - high
      - One mark per cycle per port, and the bound is defined per head while its
        port is ready and takes nothing else.
-     - ``heads_together``, ``heads_cross_together``, proof ``egress_bound_1x4`` (``make formal``)
+     - ``heads_together``, ``heads_cross_together``, proof ``egress_bound_1x4``
    * - DR-10
      - Stage S5 chained ``L - e2f`` and ``a + D``, two 48-bit adds in one cycle.
      - medium
      - ``a - e2f`` is formed in S4, so S5 holds one add on each path.
-     - ``make synth``
+     - ``make pnr``, which lays out the scheduler at its release size and fails
+       on negative slack. ``make synth`` reports the full-size slack but does
+       not fail on it.
    * - DR-11
      - With 20 fractional bits a rate of 10 Gb/s cannot be set within 1 ppm.
      - medium
@@ -156,13 +162,14 @@ Second review
      - One armed head per port and class, with the port's comparator checking
        the classes in alternate cycles. A class 0 offer needs a failed class 1
        check in the cycle before.
-     - ``class0_behind_class1``
+     - ``class0_behind_class1``, proofs ``egress_priority_2x2`` and
+       ``egress_priority_1x4``
    * - SR-5
      - Frames exactly one burst long lose almost two LSB each at about 10 Gb/s,
        1.17 ppm below the configured rate in all.
      - medium
      - When ``8 * length == burst`` the term ``L - e2f`` is taken as zero.
-     - ``burst_long_rate``
+     - ``burst_long_rate``, ``burst_boundary``, ``sched_burst_long``
 
 Registered compares in watch and egress
 =======================================
@@ -206,7 +213,7 @@ or the rule that nothing is offered early.
        check holds class 0 back and from when. The lag argument gives the
        eligible flag from ``i + 3`` and the block in ``i + 2`` from the becoming
        eligible term.
-     - ``class0_behind_class1_lag``
+     - ``class0_behind_class1_lag``, proof ``egress_priority_2x2``
    * - ER-3
      - The late flag adds a 48-bit compare against local time per lane and port,
        outside the watch's one comparator per port. A strictly-before compare
@@ -216,7 +223,7 @@ or the rule that nothing is offered early.
      - The compare stays in the lane as part of install classification, at or
        before, and the design explains why. It only sees the head just
        installed and never marks.
-     - ``class1_late_install``
+     - ``class1_late_install``, proof ``egress_priority_2x2``
    * - ER-4
      - The cost left out the result registers, about 1,150 flops over eight ports,
        and their 48 time bits repeat what the head register holds from the end

@@ -206,7 +206,16 @@ Stages
        ``a + mrt``, descriptor credit, keep decision, new ``B`` and ``G``,
        counter increments
    * - W
-     - stream and group write-back, enqueue or release
+     - stream and group write-back, release and eligibility epoch. The
+       enqueue leaves from registers a cycle later.
+
+``nat_sched`` wires the stages from sub-modules: ``nat_sched_issue`` (S0, S1
+and the window test of S2), ``nat_sched_prepare`` (S2 to S5, with
+``nat_sched_multiply``), ``nat_sched_update`` (A and B) and
+``nat_sched_writeback`` (W and the enqueue), next to the ingress FIFO
+``nat_sched_ingress`` and the release FIFO ``nat_sched_release``. A token
+crosses from one sub-module to the next as one packed struct, with the types in
+``nat_pkg`` (``sched_types``).
 
 The trick is that only stages A and B depend on ``B`` and ``G``. Everything else
 is worked out ahead, so each stage holds one 48-bit add or compare plus muxes.
@@ -230,13 +239,14 @@ A token can be two cycles behind the previous one, so its RAM read may be stale.
 We forward on two keys separately. ``B`` and the counters come from the youngest
 older token of the same stream, and ``G`` comes from the youngest older token of
 the same group. When that token is exactly two cycles ahead, the value comes
-from stage B's output registers. Otherwise it comes from a short history of
-tokens between their RAM read and their write-back. The stream compare for the
-stage B bypass is made a cycle early, between the token in stage B and the token
-about to enter stage A, and registered. In the cycle of the bypass the late mux
-in stage A then waits on a flop only. Matching stream and group
-separately matters, because two streams can share a group while keeping their
-own buckets. A sweep's group key is the group it sweeps, not the stream's.
+from stage B's output registers. A token four or six cycles ahead writes back
+while the younger one is in S4 or S2, and those stages compare the stream of
+every write-back with their own and take its bucket time and counters. The
+stream compare for the stage B bypass is made a cycle early, between the token
+in stage B and the token about to enter stage A, and registered. In the cycle
+of the bypass the late mux in stage A then waits on a flop only. Matching stream
+and group separately matters, because two streams can share a group while
+keeping their own buckets. A sweep's group key is the group it sweeps, not the stream's.
 
 ``nat_group`` follows the same idea. Its read in S3 travels down a copy of the
 pipeline to stage A, and each write-back on the way replaces the time if it is

@@ -116,10 +116,10 @@ Frame processing
      - ``cover_rewrite_with_frames_queued``
    * - Rate accuracy over 100,000 frames (DR-11, DR-12)
      - ``rate_accuracy``, ``burst_long_rate``
-     - measured target ``rate_accuracy``
+     - measured targets ``rate_error_ppm_*``, one per rate
    * - Throughput at line rate with 64-byte frames
      - ``line_rate``
-     - measured target of ``line_rate``
+     - measured targets ``ingress_ready_low_fraction`` and ``frame_rate``
 
 Time
 ====
@@ -143,7 +143,8 @@ Time
      - ``cover_stalled_transfer``
    * - The sweeper clamps groups of unconfigured streams (SR-1), and a stopped
        sweeper
-     - ``group_clamp_unconfigured``, ``wrap``
+     - ``group_clamp_unconfigured``, ``wrap``, and ``register_reset_values``,
+       which writes a zero interval
      - ``cover_sweep_stopped``, and the sweep lines of the scheduler in the
        line coverage
    * - Nothing offered before local time reaches the eligibility time, and the
@@ -260,7 +261,7 @@ Registers
      - ``unconfigured_read_random_ram``
      - ``register_accesses.read_point.result``
    * - Clock gates held open by ``gate_enable`` 0 or ``gate_test`` 1
-     - ``apb_with_traffic``, ``power_10pct``
+     - ``apb_errors``, ``register_reset_values``, ``first_cycle_after_reset``
      - ``cover_gate_open``
    * - Power figures at 10% load
      - ``power_10pct``
@@ -273,8 +274,9 @@ Three error codes have no bin, because the release size cannot produce them.
 The stream field of ``REG_STREAM_COMMAND`` is 10 bits wide, and the group field
 of ``REG_STREAM_CONFIG`` and the queue field of a qmap entry are 7 bits wide, so
 every value names a stream, group or queue (``ERROR_STREAM_RANGE``,
-``ERROR_GROUP_RANGE`` and ``ERROR_QUEUE_RANGE``). The line coverage of the
-register unit shows them reached at the smaller size. Both classes of one port
+``ERROR_GROUP_RANGE`` and ``ERROR_QUEUE_RANGE``). ``refusals`` checks them on
+a second instance of the block at the formal size (2 x 2 queues, 4 streams and
+2 groups), and the line coverage of the register unit shows them reached. Both classes of one port
 are never offered in the same cycle, because a class 0 offer is made only while
 its port has no eligible class 1 head, so that case has no cover point either.
 

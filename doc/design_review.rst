@@ -160,8 +160,8 @@ Second review
        cycle. Marking in time order offers a class 0 head first.
      - medium
      - One armed head per port and class, with the port's comparator checking
-       the classes in alternate cycles. A class 0 offer needs a failed class 1
-       check in the cycle before.
+       the classes in alternate cycles. A class 0 offer needs the latest class 1
+       check to have found nothing due (refined by ER-2).
      - ``class0_behind_class1``, proofs ``egress_priority_2x2`` and
        ``egress_priority_1x4``
    * - SR-5

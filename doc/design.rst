@@ -801,7 +801,8 @@ that might otherwise look more elaborate than needed.
        per cycle in time order. A backlog of due class 0 heads delayed the
        marking of a due class 1 head, and class 0 could be offered meanwhile.
      - Earliest pending head per port and class, one comparator alternating
-       between the classes, class 0 offered only after a failed class 1 check.
+       between the classes, class 0 offered only while the latest class 1
+       check found nothing due.
    * - Sweeping every group
      - The group part rode on stream tokens that were skipped for unconfigured
        streams, so a group whose index matched only unused streams was never

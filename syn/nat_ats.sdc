@@ -10,7 +10,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Inputs are launched by registers of the neighbouring blocks, whose clock
 # arrives through a tree like ours. Their delays therefore refer to a virtual
 # copy of clk that the layout flow gives the latency of our own tree. Against
-# the ideal port clock, every input would need the whole tree delay (160 to
+# the ideal port clock, every input would need the whole tree delay (260 to
 # 440 ps) of hold padding, and input setup would gain that much for free.
 # Outputs stay on clk, so their setup is checked against an ideal capture.
 create_clock -name clk_inputs -period $clock_period

@@ -5,7 +5,7 @@ package nat_power_monitor_pkg;
 
   // Registers of the release-size design as counted by synthesis (make synth, full-size
   // build with the RAM macros), so RAM arrays over 4,096 bits are not in it
-  localparam longint unsigned DesignFlops = 35890;
+  localparam longint unsigned DesignFlops = 36044;
 
   // Of those, the flops clocked through a clock-gate cell in the same synthesis run. The
   // gates' FLOPS parameters define the figure; this count only cross-checks them.

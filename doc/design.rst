@@ -561,8 +561,10 @@ Registers added for the registered compares
 
 That is 440 flops for the eight ports. The class 1 idle flag replaces the
 register that held the outcome of the latest class 1 check, so the count grows by
-432, which is what synthesis of the full design counts (35,890 flops). The result register reads its time from the head register instead of
-keeping 48 bits per lane, which would have added another 768. The result
+432, as synthesis of the full design confirmed (35,458 flops before, 35,890
+after). The due flags per queue and the registered table decode of the APB read
+path came later and bring the design to 36,044 flops. The result register reads
+its time from the head register instead of keeping 48 bits per lane, which would have added another 768. The result
 register is clock-gated on its load, so at the power measurement's load it adds
 almost nothing to the active flop-cycles.
 

@@ -5,11 +5,7 @@ package nat_power_monitor_pkg;
 
   // Registers of the release-size design as counted by synthesis (make synth, full-size
   // build with the RAM macros), so RAM arrays over 4,096 bits are not in it
-  localparam longint unsigned DesignFlops = 35890;
-
-  // Of those, the flops clocked through a clock-gate cell in the same synthesis run. The
-  // gates' FLOPS parameters define the figure; this count only cross-checks them.
-  localparam longint unsigned SynthesisGatedFlops = 34694;
+  localparam longint unsigned DesignFlops = 36044;
 
   // Arrays over 4,096 bits are SRAMs, smaller wrappers are built from flops
   localparam longint unsigned SramMinBits = 4097;
@@ -151,10 +147,6 @@ package nat_power_monitor_pkg;
     $display("INFO power flops: %0d in the design, %0d behind %0d gates, %0d ungated, %0d cycles",
              DesignFlops, gated_flops, count_kind(KindGate), ungated_flops, window_cycles);
     $display("METRIC flop_enable_fraction %0.3f %% target <= 12", flop_fraction);
-    $display(
-        "INFO power flops: %0.3f %% with the %0d ungated flops found by synthesis instead",
-        flop_fraction + 100.0 * (real'(DesignFlops - SynthesisGatedFlops) - real'(ungated_flops)) / real'(DesignFlops),
-        DesignFlops - SynthesisGatedFlops);
     if (flop_fraction > FlopEnableTarget) begin
       $display("TB ERROR: flop enable fraction %0.3f %% over the target", flop_fraction);
       problems++;

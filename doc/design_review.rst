@@ -98,14 +98,14 @@ First review
      - With 20 fractional bits a rate of 10 Gb/s cannot be set within 1 ppm.
      - medium
      - ``ns_per_bit`` has 24 fractional bits and software rounds up.
-     - ``rate_accuracy``
+     - ``rate_accuracy_fast``, ``rate_accuracy_slow``
    * - DR-12
      - Offer jitter alone can put a rate measured on offer instants above the
        configured rate.
      - medium
      - The rate is measured on offered eligibility times, and offer instants
        are checked against the 6-cycle bound.
-     - ``rate_accuracy``, ``precision``
+     - ``rate_accuracy_fast``, ``rate_accuracy_slow``, ``precision``
    * - DR-13
      - A frame looked up the old qmap entry before a remap and is enqueued after
        software read occupancy zero and reassigned the queue.

@@ -121,7 +121,7 @@ Frame processing
      - ``rate_rewrite``, ``rate_disable_enable``
      - ``cover_rewrite_with_frames_queued``
    * - Rate accuracy over 100,000 frames (DR-11, DR-12)
-     - ``rate_accuracy``, ``burst_long_rate``
+     - ``rate_accuracy_fast``, ``rate_accuracy_slow``, ``burst_long_rate``
      - measured targets ``rate_error_ppm_*``, one per rate
    * - Throughput at line rate with 64-byte frames
      - ``line_rate``

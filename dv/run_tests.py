@@ -77,6 +77,23 @@ def build(test, folder, timeout):
     return "" if code == 0 else f"build of {test.top} failed (log {log})"
 
 
+def scan(log, name, metrics=None):
+    # A failing run can write gigabytes of assertion messages, so the log is read a line
+    # at a time and only the lines that judge the run are kept
+    failed, error, passed = "", [], False
+    with open(log, errors="replace") as text:
+        for line in text:
+            if line.startswith("TEST "):
+                if not failed and re.match(rf"TEST FAILED {re.escape(name)}\b", line):
+                    failed = line.rstrip()
+                passed = passed or line.rstrip() == f"TEST PASSED {name}"
+            elif not error and re.match(r"(?:ERROR|%Error|MODEL ERROR|TB ERROR)", line):
+                error = [line.rstrip()]
+            elif metrics is not None and line.startswith("METRIC "):
+                metrics.append(line.rstrip())
+    return failed, error, passed
+
+
 def judge(test, seed, logs, timeout):
     stem = logs / f"{test.name}_{seed}"
     log = stem.with_suffix(".log")
@@ -89,14 +106,12 @@ def judge(test, seed, logs, timeout):
                top=test.top, filelist=ROOT / test.filelist, seed=seed,
                options=options.replace("{seed}", str(seed)),
                plusargs=f"+TEST={test.name} +SEED={seed} +RATE_LOG={stem}.rates")
-    text = log.read_text(errors="replace")
-    failed = re.search(rf"^TEST FAILED {re.escape(test.name)}\b.*$", text, re.M)
-    errors = re.findall(r"^(?:ERROR|%Error|MODEL ERROR|TB ERROR).*$", text, re.M)
+    failed, error, passed = scan(log, test.name)
     if code is None:
         return f"timed out after {timeout} s"
     if failed or code != 0:
-        return failed.group(0) if failed else " ".join([f"exit code {code}", *errors[:1]])
-    if not re.search(rf"^TEST PASSED {re.escape(test.name)}\s*$", text, re.M):
+        return failed or " ".join([f"exit code {code}", *error])
+    if not passed:
         return "no TEST PASSED line"
     if test.top != "nat_tb":
         return ""
@@ -169,9 +184,10 @@ def main():
             counts[status] += 1
             detail = f"  {elapsed:.0f} s" if not reason else f": {reason}  (log {log})"
             print(f"{status} {test.name} seed {seed}{detail}{note}", flush=True)
-            text = log.read_text(errors="replace") if log.exists() else ""
-            metrics += [f"{test.name} seed {seed}: {line}"
-                        for line in re.findall(r"^METRIC .*$", text, re.M)]
+            found = []
+            if log.exists():
+                scan(log, test.name, found)
+            metrics += [f"{test.name} seed {seed}: {line}" for line in found]
 
     # Measured figures with their targets
     for line in metrics:

@@ -1,5 +1,7 @@
 # Nantahala-ATS
 
+Release 1.0.
+
 Nantahala-ATS is an IEEE 802.1Qcr asynchronous traffic shaper for an eight-port
 automotive TSN switch. It runs a (b, r) token bucket for each of 1,024 streams,
 assigns every frame copy its eligibility time or discards it, links its
@@ -8,13 +10,31 @@ and offers each queue head to its egress port once local time has reached it.
 The block is hand-written SystemVerilog for one 480 MHz clock on ASAP7.
 
 ```
- relay ──► ingress FIFO ──► scheduler pipeline ──► descriptor manager ──► egress selection ──► 16 offers
-                │          │  stream RAM   ▲         data, link and        ▲     │
-                │          ▼               │         free-list RAMs        │     ▼
-                │       group state        │              │           eligibility watch
-                ▼          │               │              └── head installs ──┘
-          buffer release ◄─┘ discards      └── sweeper, local time (power unit)     registers (APB4)
+                   APB4                                         local_time
+                    │                                               │
+             ┌──────▼──────┐                             ┌──────────▼────────┐
+             │  registers  ├────── gating control ──────►│ sweeper and power │
+             │  nat_regs   │                             │ nat_power         │
+             └──────▲──────┘                             └───────────────────┘
+                    │ stream commands, tables, counters
+            ┌───────▼────────────────────┐   enqueue   ┌────────────────────┐
+ relay ────►│ scheduler pipeline         ├────────────►│ descriptor manager │
+            │ nat_sched (stream RAM)     │◄────────────┤ nat_desc           │
+            └──┬──────────────┬──────────┘   credits   └──┬──────────────▲──┘
+               │              │                  head installs            │ accepts
+ release ◄─────┘ discards ┌───▼─────────┐       ┌─────────▼──────────────┴──┐
+                          │ group state │       │ egress selection          ├───► 16 offers
+                          │ nat_group   │       │ nat_egress                │◄─── 16 readies
+                          └─────────────┘       └──────┬──────────────▲─────┘
+                                        earliest heads │              │ marks
+                                                ┌──────▼──────────────┴─────┐
+                                                │ eligibility watch         │
+                                                │ nat_watch                 │
+                                                └───────────────────────────┘
 ```
+
+The sweeper and power unit hands local time, sweep tokens and the gating policy
+to every other unit.
 
 ## Features
 
@@ -66,40 +86,51 @@ The tools and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
-Results as measured on this repository. Each figure names the target that
-produced it.
+Every figure below was measured on the RTL of release 1.0 and names the make
+target that produced it. The machine had 8 cores and was shared with other jobs
+during most runs.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Ingress ready low at line rate, 64-byte frames on all ports | under 1 % of cycles | 0.000 % | `make test TEST=line_rate` |
 | Frame rate | 38.7 Mfps | all 38.69 Mfps offered at line rate accepted; 239.5 Mfps with the relay saturated | `make test TEST=line_rate` |
-| Release precision, worst head over every test | within 6 cycles | 5 cycles | `make test` (`release_delay_max`) |
-| Long-term rate at 0.1, 1.0, 8.0 and 500/3 ns per bit, 100,000 frames each | never above, at most 1 ppm below | -0.498, 0.000, 0.000 and -0.0002 ppm | `make test TEST=rate_accuracy` |
-| Long-term rate, frames one burst long near 10 Gb/s | never above, at most 1 ppm below | -0.806 ppm | `make test TEST=burst_long_rate` |
-| Flop-cycles with the bank enable active, 10 % load on 200 streams | at most 12 % | 2.07 % | `make test TEST=power_10pct` |
+| Release precision, worst head over every test | within 6 cycles | 5 cycles (`watch_displace_cancel`, `priority_every_cycle`, `heads_random`) | `make test` (`release_delay_max`) |
+| Long-term rate at 0.1 ns per bit, 100,000 frames | never above, at most 1 ppm below | -0.498 ppm | `make test TEST=rate_accuracy_fast` |
+| Long-term rate at 1.0, 8.0 and 500/3 ns per bit, 100,000 frames each | never above, at most 1 ppm below | 0.000, 0.000 and -0.0002 ppm | `make test TEST=rate_accuracy_slow` |
+| Long-term rate, frames one burst long near 10 Gb/s | never above, at most 1 ppm below | -0.582 ppm (`rate_accuracy_fast`), -0.806 ppm (`burst_long_rate`) | `make test TEST=rate_accuracy_fast`, `make test TEST=burst_long_rate` |
+| Flop-cycles with the bank enable active, 10 % load on 200 streams | at most 12 % | 2.62 % | `make test TEST=power_10pct` |
 | SRAM select, busiest RAM, same load | at most 5 % of cycles | 1.85 % (group RAM), 1.65 % (stream RAM) | `make test TEST=power_10pct` |
-| Eligibility times bit-exact with the model, (b, r) curve of every stream | no mismatch, no excess | none in any test | `make test` |
-| Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +12.6 ps layout estimate, -68.1 ps plain timing of unbuffered nets | `make synth` |
-| Area and size, full size | | 66,351 um2 (macros 35,878), 227,308 cells, 35,458 flops | `make synth` |
-| Routed layout at the reduced size (1 port x 2 queues, 32 streams, 8 groups, 128 descriptors) | no negative slack, no DRC, all nets routed | setup +21.0 / +676.4 ps, hold +44.2 / +3.7 ps (slow / fast corner), 0 DRC, 0 unrouted, on an earlier revision of the RTL | `make pnr` |
-| Routed netlist equal to the RTL at that size | proved | equivalent, on the same revision | `make pnr` |
-| Bounded proofs and covers at the formal sizes | all pass | 19 of 19: 11 proofs at depths 7 to 32 and 8 covers, two at a time in two runs of 6 min 4 s (descriptor, scheduler, pool) and 4 min 48 s (egress) | `make formal` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90 %, every point | 99.8 % of lines (461 of 462), 100 % of branches (438 of 438), 100 of 100 cover points, with all 102 runs passing in Verilator | `make coverage` |
+| Eligibility times bit-exact with the model, (b, r) curve of every stream | no mismatch, no excess | none in any test, 113 of 113 runs pass | `make test` |
+| Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +7.1 ps layout estimate, -15.6 ps plain timing of unbuffered nets | `make synth` |
+| Area and size, full size | | 66,362 um2 (macros 35,878), 223,176 cells, 36,044 flops | `make synth` |
+| Routed layout, 2 ports x 16 queues, 1,024 streams, 128 groups, 256 descriptors | no negative slack, no DRC, all nets routed | setup +137.4 / +484.2 ps, hold +33.4 / +15.8 ps (slow / fast corner), 0 DRC, 0 unrouted, 121,541 cells, 3,643 hold buffers | `make pnr` |
+| Routed netlist equal to the RTL at that size | proved | equivalent | `make pnr` |
+| Worked example of stream 17 on the synthesized and routed netlists | passes | passes on both, and on the RTL | `make pnr` |
+| Reset of the netlists from X | every control output known | passes on both | `make pnr` |
+| Proofs and covers at the formal sizes | all pass | 19 of 19: 11 bounded proofs at depths 7 to 32 and 8 covers | `make formal` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90 %, every point | 99.4 % of lines (481 of 484), 100 % of branches (446 of 446), 100 of 100 cover points, over 112 runs; `heads_random` seed 1 fails in Verilator (known issue) | `make coverage` |
+| Mutants, 30 one-line RTL faults | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent (m07), none waived | `make mutants` |
+| CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour | passed in 33 min 56 s on an otherwise idle 8-core machine | `.ci/run` |
 
 The two synthesis slacks bracket the result. The estimate places buffers on
-high-fanout nets as the layout does, while the plain timing leaves 100 and more
-loads on one unbuffered net. The worst plain paths run from an egress port's
-copy of the install lanes into its age matrix. Results of this synthesis move by
-up to about 150 ps between runs of nearly equal logic.
+high-fanout nets as the layout does, while the plain timing leaves more than 100
+loads on one unbuffered net. The worst plain path runs from the scheduler's
+stage A forwarding hit, through an inverter with 113 loads, into the 48-bit add
+of stage B. Results of this synthesis move by up to about 110 ps between runs of
+nearly equal logic. The layout holds the scheduler at release size, and there the
+same path meets the clock with the rest of the block.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Full-size layout not run | The full design is about 230,000 cells; `make pnr` runs a reduced size, as the sign-off rules allow past 40,000 cells. Its figures predate the last timing changes and were not measured again. |
-| Plain timing of the full-size netlist misses by 68 ps | After two rounds of pipelining, the worst path is the egress age-matrix update from a port's install-lane copy (fan-out over 100 on one net); the layout estimate meets the clock by 12.6 ps. |
-| `make coverage` takes longer than the half hour that CI aims at | It took 36 minutes with four jobs on a shared machine (load average 20 to 50 on 8 cores). The Verilator build of the top-level bench took 11 minutes of that and `rate_accuracy` alone 26 minutes, so that one run sets the length. |
-| The proofs are bounded, and the descriptor proofs stop short of a full pool | k-induction with invariants for every descriptor did not finish on the descriptor harness, nor PDR on the egress harness; each proof states its mode and depth in `dv/formal/README.rst`. The descriptor proofs end before all 16 descriptors can be in use (step 18), which the covers reach beyond the proof depth. The full top and the registers are covered by simulation only. |
+| Plain timing of the full-size netlist misses by 15.6 ps | After three rounds of repair on the egress, watch and register read paths, the worst plain path is the scheduler's forwarding hit into the stage B add (two endpoints), with 113 loads on one unbuffered net. The layout estimate meets the clock by 7.1 ps, and the routed layout, which holds the scheduler at release size, meets it by 137.4 ps. |
+| Full-size layout not run | The full design is about 223,000 cells, so `make pnr` runs 2 ports x 16 queues with full stream and group tables and 256 descriptors, as the sign-off rules allow past 40,000 cells. With 4,096 descriptors the router left about 1,100 DRC violations at the pins of the sixteen 128 x 64 register-file macros of the free lists, whose M4 blockage stops 0.1 um short of their pins. The descriptor manager's grant over 128 queues is therefore timed by `make synth` only, where it has +36.6 ps of plain slack. |
+| The layout times every input against one tree latency for both corners | The virtual input clock takes the latency of our own tree, and the router applies one value to both corners, so input paths are timed a little pessimistically. |
+| The proofs are bounded, and the descriptor proofs stop short of a full pool | k-induction with invariants for every descriptor did not close on the descriptor harness, nor PDR on the egress harness. The descriptor proofs end before all 16 descriptors can be in use (step 18), which the covers reach beyond the proof depth. The early proofs stop before the fire and re-arm case, and the bound proof checks heads whose bound starts by cycle 2. Each proof states its mode and depth in `dv/formal/README.rst`. The full top and the registers are covered by simulation only. |
+| `heads_random` seed 1 fails in Verilator | Its 200 rounds never showed offset -3 of a class 0 ready rise against a class 1 crossing, which the test requires. The rounds pick their idle queues with the simulator's own shuffle, so the two simulators play different rounds, and the test passes in the simulator of `make test`. It is listed in `dv/coverage/known_issues.txt`. |
+| Three RTL lines are not fully covered | In `rtl/nat_sched_writeback.sv` the arm that gives an eligibility time from before the latest wrap of local time the previous epoch is never taken, because no test processes such a frame in the cycles just after a wrap. The other two are the headers of the two type classes in `rtl/nat_pkg.sv`, which hold no logic. |
+| The class 0 gate's use of the class 1 idle flag is caught by one test only | A fault planted in a copy that ignored the idle and late flags was caught by `class1_late_install` and by the priority proof, but not by `class0_behind_class1` seed 1 or `class0_behind_class1_lag`. |
+| CI takes 34 minutes, over the half hour it aims at | Coverage runs beside the other checks, and its Verilator build of the top-level bench alone took 16 minutes of that run. |
 | The watch follows local time only in steps under 2^40 LSB a cycle | The interface specification sets that limit; real time advances by about 2^17 LSB a cycle. |
 | A pending head more than 2^44 + 2^40 LSB ahead of local time at install is offered at once | No eligibility time the scheduler assigns can be that far ahead; the window is the specification's. |
-| Hold slack of the routed block at the fast corner is 3.7 ps | The clock uncertainty also applies to hold, and about 18,600 hold buffers were added. |

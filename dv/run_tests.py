@@ -94,7 +94,7 @@ def scan(log, name, metrics=None):
     return failed, error, passed
 
 
-def judge(test, seed, logs, timeout):
+def judge(test, seed, logs, timeout, metrics):
     stem = logs / f"{test.name}_{seed}"
     log = stem.with_suffix(".log")
     for stale in logs.glob(f"{stem.name}.*"):
@@ -106,7 +106,7 @@ def judge(test, seed, logs, timeout):
                top=test.top, filelist=ROOT / test.filelist, seed=seed,
                options=options.replace("{seed}", str(seed)),
                plusargs=f"+TEST={test.name} +SEED={seed} +RATE_LOG={stem}.rates")
-    failed, error, passed = scan(log, test.name)
+    failed, error, passed = scan(log, test.name, metrics)
     if code is None:
         return f"timed out after {timeout} s"
     if failed or code != 0:
@@ -125,6 +125,7 @@ def judge(test, seed, logs, timeout):
                                 "--allow-empty", part], capture_output=True, text=True)
         with open(log, "a") as out:
             out.write(f"# rate check of {part.name}\n{check.stdout}{check.stderr}")
+        metrics += re.findall(r"^METRIC .*$", check.stdout, re.M)
         if check.returncode != 0:
             lines = re.findall(r"^.*(?:VIOLATION|ERROR).*$", check.stdout + check.stderr, re.M)
             return f"rate check of {part.name}: {(lines or [check.returncode])[0]}"
@@ -170,23 +171,21 @@ def main():
 
     def one(test, seed):
         started = time.time()
-        reason = built[test.top] or judge(test, seed, logs, args.timeout)
-        return test, seed, reason, time.time() - started
+        found = []
+        reason = built[test.top] or judge(test, seed, logs, args.timeout, found)
+        return test, seed, reason, found, time.time() - started
 
     counts = {"PASS ": 0, "FAIL ": 0, "KNOWN": 0}
     metrics = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for future in as_completed([pool.submit(one, *entry) for entry in runs]):
-            test, seed, reason, elapsed = future.result()
+            test, seed, reason, found, elapsed = future.result()
             log = logs / f"{test.name}_{seed}.log"
             note = f"  (known issue: {known[test.name]})" if test.name in known else ""
             status = "PASS " if not reason else "KNOWN" if note else "FAIL "
             counts[status] += 1
             detail = f"  {elapsed:.0f} s" if not reason else f": {reason}  (log {log})"
             print(f"{status} {test.name} seed {seed}{detail}{note}", flush=True)
-            found = []
-            if log.exists():
-                scan(log, test.name, found)
             metrics += [f"{test.name} seed {seed}: {line}" for line in found]
 
     # Measured figures with their targets

@@ -6,7 +6,10 @@
 // otherwise a sweep, initialization or command token, and under saturated
 // ingress we give one slot in 64 to maintenance.
 module nat_frer_ingress #(
-    parameter int unsigned NUM_COMPOUNDS = nat_frer_pkg::NUM_COMPOUNDS
+    parameter int unsigned NUM_COMPOUNDS = nat_frer_pkg::NUM_COMPOUNDS,
+    // Smaller only in the proofs, so that a sweep under saturated ingress fits
+    // in their depth
+    parameter int unsigned MAINTENANCE_SHARE = nat_frer_pkg::MAINTENANCE_SHARE
 ) (
     input logic clk,
     input logic rst_n,

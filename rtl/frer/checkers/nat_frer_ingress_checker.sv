@@ -1,6 +1,7 @@
 // Assertions on the FRER ingress: admission, credits and slot tokens
 module nat_frer_ingress_checker #(
     parameter int unsigned NUM_COMPOUNDS = nat_frer_pkg::NUM_COMPOUNDS,
+    parameter int unsigned MAINTENANCE_SHARE = nat_frer_pkg::MAINTENANCE_SHARE,
     localparam int unsigned WAITING_COUNT_W = $clog2(nat_frer_pkg::INGRESS_DEPTH + 1),
     localparam int unsigned PAYLOAD_COUNT_W = $clog2(nat_frer_pkg::PAYLOAD_DEPTH + 1),
     localparam int unsigned PASS_CREDIT_W = $clog2(nat_frer_pkg::PASS_DEPTH + 1),
@@ -328,7 +329,8 @@ module nat_frer_ingress_checker #(
 endmodule
 
 bind nat_frer_ingress nat_frer_ingress_checker #(
-    .NUM_COMPOUNDS(NUM_COMPOUNDS)
+    .NUM_COMPOUNDS(NUM_COMPOUNDS),
+    .MAINTENANCE_SHARE(MAINTENANCE_SHARE)
 ) u_ingress_checker (
     .clk(clk),
     .rst_n(rst_n),

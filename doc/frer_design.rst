@@ -66,8 +66,9 @@ Units
        row in each of C2 to W
    * - Timer and sweeper
      - ``nat_frer_sweep``
-     - the registered local time, the next tick time, the compare stage, the
-       22-bit tick counter, the sweep cursor and the initialization flag
+     - the registered local time, the next tick time, the compare stage, three
+       delayed copies of the tick period, the 22-bit tick counter, the sweep
+       cursor and the initialization flag
    * - Result output
      - ``nat_frer_output``
      - the pass FIFO (16 payloads) and the release FIFO (16 buffers with their
@@ -103,6 +104,10 @@ or a command. The arbiter decides in the slot cycle from these rules:
 * Initialization takes every slot until it is done.
 * A command and a sweep that both wait alternate, as recorded by the kind of the
   last maintenance token. Commands wait while initialization runs.
+
+The share is the parameter ``MAINTENANCE_SHARE`` of ``nat_frer_ingress``, 64 at
+the top. Only the proofs make it smaller, so that a sweep under saturated
+ingress fits in their depth.
 
 .. list-table:: Token (``token_t``, 65 bits)
    :header-rows: 1
@@ -240,9 +245,9 @@ as frames, so a configuration write, a reset or a timeout is ordered with the
 frames around it.
 
 Tokens in slots are always an even number of cycles apart, so at the top only
-the near and far cases at 2 and 4 cycles occur. The plan forwarded from those
-two alone. We also handle 3 and 5 cycles, because the pipeline takes tokens at
-any distance of two or more, and its unit testbench uses that.
+the near and far cases at 2 and 4 cycles occur. We also handle 3 and 5 cycles,
+because the pipeline takes tokens at any distance of two or more, and its unit
+testbench uses that.
 
 Deferred write
 --------------
@@ -373,9 +378,7 @@ never fires.
 
 The sample of cycle ``c`` is compared in ``c + 1`` and fires in ``c + 2``, and
 the new tick is seen from ``c + 3``, which is the rule of the interface
-specification. The plan only said that the counter advances when local time
-reaches the next tick time, and the specification fixed the cycles once the
-compare was split. The fire stage adds the tick period as the register held it
+specification. The fire stage adds the tick period as the register held it
 three cycles earlier, from three copies that reset to the register's reset
 value. A write that completes in the cycle of a sample therefore counts from the
 next sample on, and the start always adds 1,000 ns, which is what the
@@ -404,12 +407,12 @@ Initialization
 After reset the sweeper's first lap is 1,024 initialization tokens, one per
 slot from the second cycle out of reset. Each writes the unconfigured row into
 member ``i`` and compound ``i mod 512`` without reading the RAM, so every
-compound row is written twice. The plan asked for every row of both tables in
-about 2 x 1,024 cycles, and sharing the member index keeps the sweeper to one
-cursor. ``in_ready`` is low and ``STATUS.INIT_BUSY`` is set until the last step
-has been taken. Counting the first cycle out of reset as cycle 0, ``in_ready``
-can rise in cycle 2,048. A token that reads a row right behind its
-initialization step gets the unconfigured row by forwarding.
+compound row is written twice. Sharing the member index keeps the sweeper to
+one cursor, and both tables are written in about 2 x 1,024 cycles. ``in_ready``
+is low and ``STATUS.INIT_BUSY`` is set until the last step has been taken.
+Counting the first cycle out of reset as cycle 0, ``in_ready`` can rise in cycle
+2,048. A token that reads a row right behind its initialization step gets the
+unconfigured row by forwarding.
 
 
 Admission and credits
@@ -550,10 +553,11 @@ clears the flops only at its first edge, so ``in_ready``, ``pass_valid``,
 ``release_valid``, ``pready``, ``pslverr`` and ``irq`` are also masked with
 ``rst_n`` directly.
 
-A reset in mid-traffic drops every descriptor, token and event inside. No write
-reaches a RAM after it, because the pending write of W is reset, and
-initialization rewrites every row before any token reads one. Global registers
-answer from the first cycle after reset, and a command waits for initialization.
+A reset in mid-traffic drops every descriptor, token and event inside. Only the
+write pending in W can still reach its RAM, in the first cycle of reset, before
+that edge clears it. Initialization rewrites every row before any token reads
+one. Global registers answer from the first cycle after reset, and a command
+waits for initialization.
 
 
 Memories

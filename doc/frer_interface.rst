@@ -35,9 +35,10 @@ The top module ``nat_frer`` has two parameters. The release size is the default.
      - 512
      - sequence recovery functions (compound table)
 
-Both are powers of two and ``NUM_COMPOUNDS`` is at most ``NUM_MEMBERS``. The
-handle ports keep their release widths at every size. A handle at or beyond its
-table size is used modulo the table size.
+Both are powers of two, neither is above its release size, and
+``NUM_COMPOUNDS`` is at most ``NUM_MEMBERS``. The handle ports keep their
+release widths at every size. A handle at or beyond its table size is used
+modulo the table size.
 
 
 Ports
@@ -356,7 +357,9 @@ acceptance tick ``t``:
 1. Timeout. If ``TakeAny`` is clear and ``(t - restart_tick) mod 2^22 >=
    reset_period``, the function is reset: ``RecovSeqNum = 0xFFFF``, ``history =
    0``, ``TakeAny = 1``, and resets is counted. A function in ``TakeAny`` is not
-   reset again until a frame has passed, so a timeout counts once.
+   reset again until a frame with a sequence number has passed and cleared
+   ``TakeAny``, so a timeout counts once. A frame without one that passes
+   leaves ``TakeAny`` set.
 2. Latent-error work that has fallen due (compound only, see below).
 3. The frame's own update, below.
 
@@ -715,7 +718,7 @@ A refused access completes with ``pslverr`` high and writes its code into
      - config: a latent period below the worst-case sweep interval
    * - 5
      - tick range
-     - ``TICK_PERIOD`` write outside 1,000 to 10,000,000
+     - ``TICK_PERIOD`` write with bits 23:0 outside 1,000 to 10,000,000
    * - 6
      - index range
      - command index beyond the table
@@ -728,7 +731,7 @@ A refused access completes with ``pslverr`` high and writes its code into
      - ``FN_COMMAND`` operation other than 1 to 4
    * - 9
      - strobe
-     - a write with ``pstrb`` other than 0xF
+     - a write with ``pstrb`` other than 0xF, except to ``ERROR``
 
 
 Reset and initialization

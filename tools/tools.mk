@@ -34,8 +34,9 @@ SYNTH_CMD = gatesyn tools/synth.tcl $(TOP) $(RTL_LIST) $(SDC) $(SYNTH_DIR) 2> $(
 # given, so make gets -o for the synthesis results. It starts with empty
 # MAKEFLAGS, so that variables given to this make do not reach the flow. Each
 # step of the flow sources flow_load.tcl after reading the design, so that the
-# virtual clock of the input delays follows the tree. PNR_THREADS is the
-# thread count of synthesis, the flow and eqcheck.
+# virtual clock of the input delays follows the tree. The flow is given the
+# SDC of the block being laid out. PNR_THREADS is the thread count of
+# synthesis, the flow and eqcheck.
 PNR_THREADS ?= 8
 PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_LIBS = $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
@@ -55,7 +56,8 @@ PNR_SYNTH_CMD = gatesyn --top $(TOP) $(addprefix --lib ,$(PNR_LIBS)) --threads $
 	2> $(PNR_DIR)/synth/synth.log || { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; }
 PNR_FLOW_RESULTS = $(abspath $(PNR_DIR))/flow/results/asap7/$(TOP)/base
 PNR_FLOW_CMD = MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-	DESIGN_NAME=$(TOP) WORK_HOME=$(abspath $(PNR_DIR))/flow OPENROAD_EXE=$(shell command -v laypnr) \
+	DESIGN_NAME=$(TOP) SDC_FILE=$(abspath $(SDC)) WORK_HOME=$(abspath $(PNR_DIR))/flow \
+	OPENROAD_EXE=$(shell command -v laypnr) \
 	SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR))/synth/$(TOP).v NUM_CORES=$(PNR_THREADS) \
 	LAYER_PARASITICS_FILE=$(abspath tools/flow_load.tcl) \
 	-o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
@@ -77,14 +79,17 @@ PNR_EQUIV_CMD = $(PNR_EQUIV_JOB) && (cd $$(realpath $(PNR_DIR)) && eqcheck --con
 PNR_REPORT_CMD = $(PNR_FLOW_CMD) run RUN_SCRIPT=$(abspath $(PNR_REPORT)) RUN_LOG_NAME_STEM=7_report
 
 # Netlist testbench on a netlist from X with the kit's cell models and the
-# macro models, and on the RTL at the same size
+# macro models, and on the RTL at the same size. The bench reads its block's
+# package (PNR_NETLIST_PKG), which the netlist no longer holds, and its top is
+# named as its file.
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v $(wildcard rtl/lib/asap7/*.sv)
-PNR_NETLIST_SIM = poppy sim -nospecify rtl/nat_pkg.sv $(1) $(addprefix -v ,$(PNR_CELL_MODELS)) \
-	$(PNR_NETLIST_TB) --top nat_netlist_tb $(addprefix -G ,$(PNR_NETLIST_SIZE)) > $(2) 2>&1 \
+PNR_NETLIST_TOP = $(basename $(notdir $(PNR_NETLIST_TB)))
+PNR_NETLIST_SIM = poppy sim -nospecify $(PNR_NETLIST_PKG) $(1) $(addprefix -v ,$(PNR_CELL_MODELS)) \
+	$(PNR_NETLIST_TB) --top $(PNR_NETLIST_TOP) $(addprefix -G ,$(PNR_NETLIST_SIZE)) > $(2) 2>&1 \
 	&& grep -q '^TEST PASSED' $(2) || { tail -n 20 $(2); false; }
 PNR_RTL_SIM = poppy sim -D NAT_NETLIST_RTL -F $(RTL_LIST) -F $(CHECKER_LIST) $(PNR_NETLIST_TB) \
-	--top nat_netlist_tb $(addprefix -G ,$(PNR_NETLIST_SIZE)) > $(1) 2>&1 \
+	--top $(PNR_NETLIST_TOP) $(addprefix -G ,$(PNR_NETLIST_SIZE)) > $(1) 2>&1 \
 	&& grep -q '^TEST PASSED' $(1) || { tail -n 20 $(1); false; }
 
 # Figures of the layout run, repeated at the end of its output. A missing

@@ -47,76 +47,92 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD)
 
-# Place and route, each routed netlist proved equal to its RTL: the block at the
-# layout size, and the descriptor manager alone at its release size, from the
-# same configuration and constraints
+# Place and route from one configuration, each routed netlist proved equal to
+# its RTL: the block at the layout size and the descriptor manager alone at its
+# release size with the block's constraints, and the FRER engine whole with its
+# own constraints
 PNR_DIR := $(BUILD)/pnr
 PNR_CONFIG := syn/layout/config.mk
 PNR_SIZE := NUM_PORTS=2 QUEUES_PER_PORT=16 NUM_STREAMS=1024 NUM_GROUPS=128 NUM_DESCRIPTORS=256
 PNR_UNITS := nat_regs nat_sched nat_group nat_desc nat_watch nat_egress nat_power
 PNR_REPORT := syn/layout/report.tcl
 PNR_NETLIST_TB := dv/netlist/nat_netlist_tb.sv
+PNR_NETLIST_PKG := rtl/nat_pkg.sv
 PNR_NETLIST_SIZE := $(PNR_SIZE)
-PNR_NETLIST_LOGS = $(PNR_DIR)/synth/netlist_sim.log $(PNR_DIR)/proof/netlist_sim.log
+PNR_NETLIST_LOGS = $(PNR_DIR)/rtl/netlist_sim.log $(PNR_DIR)/synth/netlist_sim.log \
+	$(PNR_DIR)/proof/netlist_sim.log
 NETLIST_RTL_DIR := $(BUILD)/netlist_rtl
 PNR_DESC_DIR := $(BUILD)/pnr_desc
 PNR_DESC_SIZE := NUM_QUEUES=128 NUM_STREAMS=1024 NUM_DESCRIPTORS=4096
+PNR_FRER_DIR := $(BUILD)/pnr_frer
 
 # The netlist testbench on the RTL at the layout size, so that a failure on the
-# netlist points at synthesis or layout
+# netlist points at synthesis or layout. Each layout with a testbench also runs
+# it first.
 .PHONY: netlist_rtl
 netlist_rtl:
 	mkdir -p $(NETLIST_RTL_DIR)
 	$(call PNR_RTL_SIM,$(NETLIST_RTL_DIR)/sim.log)
 
-# Every check of both layouts runs, even after one has failed, and the target
+# Every check of every layout runs, even after one has failed, and the target
 # fails at the end
 PNR_FAILURES = $(PNR_DIR)/failures.txt
 
-.PHONY: pnr pnr_block pnr_desc
-pnr: pnr_block pnr_desc
-	@failed=0; for list in $(PNR_DIR)/failures.txt $(PNR_DESC_DIR)/failures.txt; do \
+.PHONY: pnr pnr_block pnr_desc pnr_frer
+pnr: pnr_block pnr_desc pnr_frer
+	@failed=0; for list in $(PNR_DIR)/failures.txt $(PNR_DESC_DIR)/failures.txt $(PNR_FRER_DIR)/failures.txt; do \
 	  if [ ! -f $$list ] || [ -s $$list ]; then echo "pnr failed, $$list:"; cat $$list; failed=1; fi; \
 	done; exit $$failed
 
-pnr_block: netlist_rtl
+# Steps of one layout. One without a netlist testbench skips the netlist tests.
+define PNR_LAYOUT
 	rm -rf $(PNR_DIR)
-	mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/proof $(PNR_FLOW_RESULTS)
+	mkdir -p $(PNR_DIR)/rtl $(PNR_DIR)/synth $(PNR_DIR)/proof $(PNR_FLOW_RESULTS)
 	touch $(PNR_FAILURES)
+	$(if $(PNR_NETLIST_TB),$(call PNR_RTL_SIM,$(PNR_DIR)/rtl/netlist_sim.log) \
+	  || echo "netlist test on the RTL" >> $(PNR_FAILURES))
 	$(PNR_SYNTH_CMD)
-	$(call PNR_NETLIST_SIM,$(PNR_DIR)/synth/$(TOP).v,$(PNR_DIR)/synth/netlist_sim.log) \
-	  || echo "netlist test, synthesized netlist" >> $(PNR_FAILURES)
+	$(if $(PNR_NETLIST_TB),$(call PNR_NETLIST_SIM,$(PNR_DIR)/synth/$(TOP).v,$(PNR_DIR)/synth/netlist_sim.log) \
+	  || echo "netlist test on the synthesized netlist" >> $(PNR_FAILURES))
 	cp $(PNR_DIR)/synth/$(TOP).v $(PNR_FLOW_RESULTS)/1_2_yosys.v
 	cp $(SDC) $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
 	NAT_TIME_RESET=1 $(PNR_FLOW_CMD) finish
 	$(PNR_REPORT_CMD) || echo "sign-off figures" >> $(PNR_FAILURES)
 	cp $(PNR_FLOW_RESULTS)/6_final.v $(PNR_DIR)/proof/routed.v
-	$(call PNR_NETLIST_SIM,$(PNR_DIR)/proof/routed.v,$(PNR_DIR)/proof/netlist_sim.log) \
-	  || echo "netlist test, routed netlist" >> $(PNR_FAILURES)
+	$(if $(PNR_NETLIST_TB),$(call PNR_NETLIST_SIM,$(PNR_DIR)/proof/routed.v,$(PNR_DIR)/proof/netlist_sim.log) \
+	  || echo "netlist test on the routed netlist" >> $(PNR_FAILURES))
 	$(PNR_REF_CMD)
 	$(PNR_EQUIV_CMD) || echo "equivalence" >> $(PNR_FAILURES)
 	@$(PNR_SUMMARY)
+endef
 
-# The descriptor manager alone at release size. It has no netlist test of its
-# own, and its routed netlist is proved equal to its RTL as the block's is.
+pnr_block:
+	$(PNR_LAYOUT)
+
+# The descriptor manager alone at release size, with the block's constraints.
+# It has no netlist testbench of its own.
 pnr_desc: TOP := nat_desc
 pnr_desc: PNR_DIR := $(PNR_DESC_DIR)
 pnr_desc: PNR_SIZE := $(PNR_DESC_SIZE)
 pnr_desc: PNR_UNITS :=
+pnr_desc: PNR_NETLIST_TB :=
 pnr_desc: PNR_NETLIST_LOGS :=
 pnr_desc:
-	rm -rf $(PNR_DIR)
-	mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/proof $(PNR_FLOW_RESULTS)
-	touch $(PNR_FAILURES)
-	$(PNR_SYNTH_CMD)
-	cp $(PNR_DIR)/synth/$(TOP).v $(PNR_FLOW_RESULTS)/1_2_yosys.v
-	cp $(SDC) $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
-	NAT_TIME_RESET=1 $(PNR_FLOW_CMD) finish
-	$(PNR_REPORT_CMD) || echo "sign-off figures" >> $(PNR_FAILURES)
-	cp $(PNR_FLOW_RESULTS)/6_final.v $(PNR_DIR)/proof/routed.v
-	$(PNR_REF_CMD)
-	$(PNR_EQUIV_CMD) || echo "equivalence" >> $(PNR_FAILURES)
-	@$(PNR_SUMMARY)
+	$(PNR_LAYOUT)
+
+# The FRER engine whole at its release size, with its own constraints
+pnr_frer: TOP = $(FRER_TOP)
+pnr_frer: RTL_LIST = $(FRER_RTL_LIST)
+pnr_frer: CHECKER_LIST = $(FRER_CHECKER_LIST)
+pnr_frer: SDC := syn/nat_frer.sdc
+pnr_frer: PNR_DIR := $(PNR_FRER_DIR)
+pnr_frer: PNR_SIZE :=
+pnr_frer: PNR_UNITS := nat_frer_regs nat_frer_ingress nat_frer_recover nat_frer_sweep nat_frer_output
+pnr_frer: PNR_NETLIST_TB := dv/frer/netlist/nat_frer_netlist_tb.sv
+pnr_frer: PNR_NETLIST_PKG := rtl/frer/nat_frer_pkg.sv
+pnr_frer: PNR_NETLIST_SIZE :=
+pnr_frer:
+	$(PNR_LAYOUT)
 
 # One-line RTL faults, each run on its own copy against the test that should
 # fail. Each block has its own table, and both run even after one has failed.

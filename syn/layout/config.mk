@@ -1,9 +1,11 @@
-# Layout for ASAP7 of the block, or of one unit given as DESIGN_NAME
+# Layout for ASAP7 of a block, or of one unit given as DESIGN_NAME
 export PLATFORM = asap7
 export DESIGN_NAME ?= nat_ats
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../nat_ats.sdc)
+# Constraints of the block being laid out, which make pnr names. A unit laid
+# out alone takes those of its block, here the shaper's by default.
+export SDC_FILE ?= $(abspath $(dir $(DESIGN_CONFIG))../nat_ats.sdc)
 
 # RAM macros the wrappers can place
 export ADDITIONAL_LEFS = $(foreach macro,fakeram7_128x64 fakeram7_256x256 fakeram7_2048x39 \

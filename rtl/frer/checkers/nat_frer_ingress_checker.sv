@@ -80,6 +80,7 @@ module nat_frer_ingress_checker #(
   payload_t in_payload_past;
   logic command_stalled;
   logic taken;
+  logic token_past;
   logic sweep_taken;
   logic command_taken;
   logic init_past;
@@ -100,6 +101,7 @@ module nat_frer_ingress_checker #(
     in_payload_past <= in_payload;
     command_stalled <= rst_n && command_valid && !command_ready;
     taken <= frame_pop || sweep_ready || command_ready;
+    token_past <= rst_n && token_valid;
     sweep_taken <= sweep_ready;
     command_taken <= command_ready;
     init_past <= sweep_init;
@@ -183,15 +185,34 @@ module nat_frer_ingress_checker #(
     end
   end
 
+  // Cycles since the last sweep request was taken, or since reset. One slot in
+  // MAINTENANCE_SHARE goes to maintenance under saturated ingress, and a waiting
+  // command takes every other one, so a sweep waits at most four shares of cycles.
+  localparam int unsigned SWEEP_GAP = 4 * MAINTENANCE_SHARE;
+  localparam int unsigned SWEEP_WAIT_W = $clog2(SWEEP_GAP + 2);
+
+  logic [SWEEP_WAIT_W-1:0] sweep_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_wait <= '0;
+    end else if (sweep_valid && sweep_ready) begin
+      sweep_wait <= SWEEP_WAIT_W'(1);
+    end else if (sweep_wait <= SWEEP_WAIT_W'(SWEEP_GAP)) begin
+      sweep_wait <= sweep_wait + 1'b1;
+    end
+  end
+
   // Silent in reset
-  assert property (@(posedge clk) !rst_n |-> !in_ready && !accepted && !sweep_ready && !command_ready)
+  assert property (@(posedge clk)
+      rst_n || (!in_ready && !accepted && !sweep_ready && !command_ready))
   else $error("nat_frer_ingress: a port is not silent in reset");
 
-  assert property (@(posedge clk) rst_n && !rst_n_past |-> !token_valid)
+  assert property (@(posedge clk) !(rst_n && !rst_n_past) || !token_valid)
   else $error("nat_frer_ingress: token in the first cycle after reset");
 
   // Admission
-  assert property (@(posedge clk) init_busy |-> !in_ready)
+  assert property (@(posedge clk) !init_busy || !in_ready)
   else $error("nat_frer_ingress: in_ready during initialization");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -204,19 +225,20 @@ module nat_frer_ingress_checker #(
 
   // Relay handshake
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_stalled |-> in_valid && in_payload == in_payload_past)
+      !in_stalled || (in_valid && in_payload == in_payload_past))
   else $error("nat_frer_ingress: relay changed a stalled descriptor");
 
   // Maintenance handshakes
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_ready |-> sweep_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) !sweep_ready || sweep_valid)
   else $error("nat_frer_ingress: sweep accepted without a request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) command_ready |-> command_valid && !init_busy)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !command_ready || (command_valid && !init_busy))
   else $error("nat_frer_ingress: command accepted without a request or during initialization");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      command_stalled |-> command_valid && command_op == command_op_past
-      && command_table == command_table_past && command_index == command_index_past)
+      !command_stalled || (command_valid && command_op == command_op_past
+      && command_table == command_table_past && command_index == command_index_past))
   else $error("nat_frer_ingress: stalled command withdrawn or changed");
 
   // Slots
@@ -224,78 +246,87 @@ module nat_frer_ingress_checker #(
       32'(frame_pop) + 32'(sweep_ready) + 32'(command_ready) <= 1)
   else $error("nat_frer_ingress: two tokens in one slot");
 
-  assert property (@(posedge clk) disable iff (!rst_n) frame_pop || sweep_ready || command_ready |-> slot)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(frame_pop || sweep_ready || command_ready) || slot)
   else $error("nat_frer_ingress: token taken outside a slot");
 
-  assert property (@(posedge clk) disable iff (!rst_n) slot_past |-> token_valid == taken)
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_past || token_valid == taken)
   else $error("nat_frer_ingress: token register differs from the slot decision");
 
-  assert property (@(posedge clk) disable iff (!rst_n) token_valid |-> slot_past)
+  assert property (@(posedge clk) disable iff (!rst_n) !token_valid || slot_past)
   else $error("nat_frer_ingress: token loaded outside a slot");
 
-  assert property (@(posedge clk) disable iff (!rst_n) token_valid |=> !token_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) !token_past || !token_valid)
   else $error("nat_frer_ingress: tokens closer than two cycles");
 
-  assert property (@(posedge clk) disable iff (!rst_n) slot && sweep_valid && sweep_init |-> sweep_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(slot && sweep_valid && sweep_init) || sweep_ready)
   else $error("nat_frer_ingress: initialization request lost a slot");
 
-  assert property (@(posedge clk) disable iff (!rst_n) slot && !maintenance_waiting && waiting_count != '0
-                   |-> frame_pop)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(slot && !maintenance_waiting && waiting_count != '0) || frame_pop)
   else $error("nat_frer_ingress: waiting frame lost a free slot");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot && maintenance_waiting && waiting_count == '0 |-> sweep_ready || command_ready)
+      !(slot && maintenance_waiting && waiting_count == '0) || (sweep_ready || command_ready))
   else $error("nat_frer_ingress: waiting maintenance lost a free slot");
 
+  maintenance_within_share :
   assert property (@(posedge clk) disable iff (!rst_n) frame_run < 8'(MAINTENANCE_SHARE))
   else $error("nat_frer_ingress: maintenance waited past its share of slots");
 
+  commands_alternate :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sweep_ready || command_ready) && sweep_valid && command_valid && !init_busy
-      |-> command_ready != last_command)
+      !((sweep_ready || command_ready) && sweep_valid && command_valid && !init_busy)
+      || command_ready != last_command)
   else $error("nat_frer_ingress: commands and sweeps do not alternate");
+
+  sweep_within_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_wait <= SWEEP_WAIT_W'(SWEEP_GAP))
+  else $error("nat_frer_ingress: sweep request waited more than %0d cycles", SWEEP_GAP);
 
   assert property (@(posedge clk) disable iff (!rst_n) token_result == '0)
   else $error("nat_frer_ingress: token leaves with a result");
 
   // Token fields
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_issued |-> frame_count != '0
+      !frame_issued || (frame_count != '0
       && token.member_op == (oldest.payload.member_valid ? OP_FRAME : OP_NONE)
       && token.member == oldest.payload.member
       && token.compound_op == (oldest.payload.compound_valid ? OP_FRAME : OP_NONE)
       && token.compound == oldest.payload.compound
       && token.sequence_number == oldest.payload.sequence_number
-      && token.sequence_valid == oldest.payload.sequence_valid && token.tick == oldest.tick)
+      && token.sequence_valid == oldest.payload.sequence_valid && token.tick == oldest.tick))
   else $error("nat_frer_ingress: frame token differs from the oldest accepted descriptor");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_taken |-> token_valid && !token.frame
+      !sweep_taken || (token_valid && !token.frame
       && token.member_op == (init_past ? OP_INIT : OP_SWEEP)
       && token.compound_op == token.member_op && token.member == sweep_index_past
-      && 32'(token.compound) == 32'(sweep_index_past) % NUM_COMPOUNDS)
+      && 32'(token.compound) == 32'(sweep_index_past) % NUM_COMPOUNDS))
   else $error("nat_frer_ingress: sweep token differs from its request");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      command_taken |-> token_valid && !token.frame
+      !command_taken || (token_valid && !token.frame
       && token.member_op == (command_table_past == TABLE_MEMBER ? command_op_past : OP_NONE)
       && token.compound_op == (command_table_past == TABLE_COMPOUND ? command_op_past : OP_NONE)
       && (command_table_past == TABLE_COMPOUND || token.member == command_index_past)
-      && (command_table_past == TABLE_MEMBER || token.compound == compound_t'(command_index_past)))
+      && (command_table_past == TABLE_MEMBER || token.compound == compound_t'(command_index_past))))
   else $error("nat_frer_ingress: command token differs from its request");
 
   // Ticks
   assert property (@(posedge clk) disable iff (!rst_n)
-      token_valid && !token.frame |-> token.tick == (frame_count != '0 ? oldest.tick : tick_past))
+      !(token_valid && !token.frame)
+      || token.tick == (frame_count != '0 ? oldest.tick : tick_past))
   else
     $error("nat_frer_ingress: maintenance tick is neither the oldest waiting nor the current tick");
 
-  assert property (@(posedge clk) disable iff (!rst_n) token_valid && token_seen |-> tick_reached(
+  assert property (@(posedge clk) disable iff (!rst_n) !(token_valid && token_seen) || tick_reached(
       token.tick, last_tick
   ))
   else $error("nat_frer_ingress: tick decreased in token order");
 
-  assert property (@(posedge clk) disable iff (!rst_n) token_valid |-> tick_reached(
+  assert property (@(posedge clk) disable iff (!rst_n) !token_valid || tick_reached(
       tick, token.tick
   ))
   else $error("nat_frer_ingress: token tick ahead of the current tick");

@@ -1,6 +1,9 @@
 // Assertions on the FRER timer and sweeper: tick timing, initialization, sweep order
 module nat_frer_sweep_checker #(
-    parameter int unsigned NUM_MEMBERS = nat_frer_pkg::NUM_MEMBERS
+    parameter int unsigned NUM_MEMBERS = nat_frer_pkg::NUM_MEMBERS,
+    // The ingress's share, which a bind cannot pass here. Only a proof with a
+    // smaller share sets it.
+    parameter int unsigned MAINTENANCE_SHARE = nat_frer_pkg::MAINTENANCE_SHARE
 ) (
     input logic clk,
     input logic rst_n,
@@ -92,36 +95,67 @@ module nat_frer_sweep_checker #(
     index_past <= sweep_index;
   end
 
+  // Cycle of each function's last visit, initialization or sweep, kept modulo
+  // 2^VISIT_W. Requests go in index order, so the function the sweeper owes the
+  // next visit has waited longest, and we check its age in every cycle.
+  localparam int unsigned VISIT_BOUND = NUM_MEMBERS * 4 * MAINTENANCE_SHARE;
+  localparam int unsigned VISIT_W = $clog2(VISIT_BOUND + 2);
+
+  logic [VISIT_W-1:0] cycle;
+  logic [VISIT_W-1:0] visited  [NUM_MEMBERS];
+  logic [VISIT_W-1:0] owed_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= '0;
+      for (int index = 0; index < NUM_MEMBERS; index++) visited[index] <= '0;
+    end else begin
+      cycle <= cycle + 1'b1;
+      if (sweep_valid && sweep_ready) visited[sweep_index] <= cycle;
+    end
+  end
+
+  assign owed_age = cycle - visited[expect_index];
+
   // Reset
-  assert property (@(posedge clk) rst_n && !rst_n_past |-> tick == '0 && init_busy && !sweep_valid)
+  assert property (@(posedge clk)
+      !(rst_n && !rst_n_past) || (tick == '0 && init_busy && !sweep_valid))
   else $error("nat_frer_sweep: timer or sweeper not reset");
 
-  assert property (@(posedge clk) rst_n && rst_n_past |-> sweep_valid)
+  assert property (@(posedge clk) !(rst_n && rst_n_past) || sweep_valid)
   else $error("nat_frer_sweep: no request pending");
 
   // Tick
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_past |-> tick == tick_past || tick == tick_past + 1'b1)
+      !rst_n_past || (tick == tick_past || tick == tick_past + 1'b1))
   else $error("nat_frer_sweep: tick moved by more than one");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_past |-> tick == tick_past + tick_t'(model_fired))
+      !rst_n_past || (tick == tick_past + tick_t'(model_fired)))
   else $error("nat_frer_sweep: tick differs from the reference timer");
 
   // Requests
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_stalled |-> sweep_valid && sweep_init == init_past && sweep_index == index_past)
+      !sweep_stalled || (sweep_valid && sweep_init == init_past && sweep_index == index_past))
   else $error("nat_frer_sweep: stalled request withdrawn or changed");
 
+  initialization_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       init_busy == expect_init && (!sweep_valid || sweep_init == expect_init))
   else $error("nat_frer_sweep: initialization flag differs from the requests accepted");
 
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_valid |-> sweep_index == expect_index)
+  request_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !sweep_valid || sweep_index == expect_index)
   else $error("nat_frer_sweep: request index out of order");
 
+  index_in_table :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(sweep_index) < NUM_MEMBERS)
   else $error("nat_frer_sweep: request index beyond the table");
+
+  visit_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sweep_valid || owed_age <= VISIT_W'(VISIT_BOUND))
+  else $error("nat_frer_sweep: function %0d waited past the visit bound", expect_index);
 
 endmodule
 

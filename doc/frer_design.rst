@@ -604,12 +604,15 @@ Bound checkers
 ==============
 
 Each unit has a checker module in ``rtl/frer/checkers``, bound to it by a
-``bind`` statement and listed in ``rtl/nat_frer_checkers.f``. Two checkers in
+``bind`` statement and listed in ``rtl/nat_frer_checkers.f``, and
+``nat_frer_checker`` is bound to the top. Two checkers in
 ``rtl/lib/checkers`` serve both blocks. ``nat_fifo_checker`` is bound to every
 ``nat_fifo`` and checks overflow, underflow, the level and the order against a
 shadow FIFO, and ``nat_apb_checker`` checks the APB4 protocol for both register
-units. Synthesis reads
-the design without assertions. The test plan lists the assertions.
+units. Synthesis reads the design without assertions. The formal proofs read
+these checkers and prove their own assertions, as ``dv/formal/README.rst``
+describes, so each property proved also runs in every simulation. The test plan
+lists the assertions.
 
 .. list-table::
    :header-rows: 1
@@ -623,17 +626,24 @@ the design without assertions. The test plan lists the assertions.
        the event FIFO and its overflow, and ``irq``
    * - ``nat_frer_ingress_checker``
      - silence in reset, the ``in_ready`` rule, one token per slot and only in
-       slots, the maintenance share and alternation, token fields and ticks
+       slots, the maintenance share and alternation, the longest wait of a
+       sweep request, token fields and ticks
        against shadow copies of the accepted descriptors, the payload FIFO's
        hookup to the relay transfer and credits
    * - ``nat_frer_recover_checker``
      - the RAM port, token spacing and the five-cycle latency, results, done
        pulses and events, the row each token starts from against the row the
-       last token of its function wrote, and the row updates one token at a
-       time
+       last token of its function wrote, the row, verdict and event against the
+       same token applied alone to that row, and the checker's own window of
+       passed sequence numbers
    * - ``nat_frer_sweep_checker``
      - reset state, the tick against a reference timer in plain 48-bit
-       arithmetic, and the order of initialization and sweep requests
+       arithmetic, the order of initialization and sweep requests, and the
+       bound on the time between two visits of a function
    * - ``nat_frer_output_checker``
      - each verdict against its own payload, steering into and offers from the
        output FIFOs, offers held until taken, credit returns and counter pulses
+   * - ``nat_frer_checker``
+     - at the top, every admitted descriptor leaving exactly once and in arrival
+       order within its output, the reservations of both outputs, and the
+       latency bound while an output is ready

@@ -33,8 +33,9 @@ Review of the plan
        that have not written back.
      - assertion "RAM read and write in one cycle" of
        ``nat_frer_recover_checker`` in every run, with back-to-back tokens of
-       every kind in ``recover_distance`` and ``recover_random``, and
-       ``make model`` (pipeline model)
+       every kind in ``recover_distance`` and ``recover_random``, ``make model``
+       (pipeline model), and the proofs ``frer_recover_ram_member`` and
+       ``frer_recover_ram_compound`` (``make formal``)
    * - FR-2
      - The latent test put ``base - v`` and the signed compare with the limit
        in one stage (about 2.2 ns). A sweep right behind a frame of the same
@@ -56,7 +57,9 @@ Review of the plan
        work on the counters as they stand, and the event names the deadline.
        Latent periods shorter than the worst-case sweep interval are refused.
      - ``frer_latent_saturated``, ``frer_latent_paths``,
-       ``frer_latent_order``, ``frer_latent_refusals``, ``recover_latent``
+       ``frer_latent_order``, ``frer_latent_refusals``, ``recover_latent``, and
+       the proofs ``frer_sweep_visit`` and ``frer_sweep_visit_unbounded`` of the
+       sweep interval the refusal rests on (``make formal``)
    * - FR-4
      - A late duplicate whose C1 fell a cycle before or after a timeout tick was
        passed or discarded depending on the FIFO depth, the slot phase and the
@@ -76,7 +79,9 @@ Review of the plan
      - Separate pass and release FIFOs, each in arrival order. Admission
        reserves one entry in each, and the one a verdict does not use goes back
        at once.
-     - ``frer_release_hold``, ``frer_backpressure``
+     - ``frer_release_hold``, ``frer_backpressure``, and the proof
+       ``frer_flow_latency`` (``make formal``), which fails on a copy that holds
+       the pass output while a release waits
 
 Protocol model
 ==============

@@ -151,10 +151,14 @@ mutants:
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_JOBS ?= $(CORES)
 COVERAGE_KNOWN := $(wildcard dv/tests/known_issues*.txt) dv/coverage/known_issues.txt
-# The longest runs head the shaping list, so that list goes first. The FRER
-# engine's coverage is not measured yet.
+# The longest runs head the shaping list, so that list goes first, and the FRER
+# engine's lists go last. Each block is judged on its own runs, RTL, exclusions
+# and cover points.
 COVERAGE_LISTS := dv/tests/test_list_shaping.txt \
 	$(filter-out dv/tests/test_list_shaping.txt dv/tests/test_list_frer%,$(wildcard dv/tests/test_list*.txt))
+COVERAGE_FRER_LISTS := dv/tests/test_list_frer.txt dv/tests/test_list_frer_unit.txt
+COVERAGE_FRER_JUDGE := --name coverage_frer --cover-file dv/frer/tb/nat_frer_cover.sv \
+	--rtl 'rtl/frer/*' 'rtl/lib/*' --exclusions exclusions_frer.txt
 # The per-cycle code of the design runs about five times faster at -O1 than at
 # -O0, which repays the longer compile. Code run once stays at -O0. Two groups
 # of C++ files a job keep every job busy, while fewer groups compile faster in
@@ -171,10 +175,12 @@ coverage:
 	NAT_SIM_BUILD='$(VERILATOR_BUILD)' NAT_SIM_CMD='$(VERILATOR_RUN)' \
 	  NAT_SIM_RANDOM_INIT='+verilator+rand+reset+2' \
 	  python3 dv/run_tests.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS) \
-	  --list $(COVERAGE_LISTS) --known $(COVERAGE_KNOWN); \
+	  --list $(COVERAGE_LISTS) $(COVERAGE_FRER_LISTS) --known $(COVERAGE_KNOWN); \
 	  status=$$?; python3 dv/coverage/run_coverage.py $(COVERAGE_BUILD) --list $(COVERAGE_LISTS) \
-	  --known $(COVERAGE_KNOWN) \
-	  && exit $$status
+	  --known $(COVERAGE_KNOWN) || status=1; \
+	  python3 dv/coverage/run_coverage.py $(COVERAGE_BUILD) --list $(COVERAGE_FRER_LISTS) \
+	  --known $(COVERAGE_KNOWN) $(COVERAGE_FRER_JUDGE) || status=1; \
+	  exit $$status
 
 # SymbiYosys proofs at the formal sizes, one line per proof. Each proof has a
 # time limit, so they take only half the cores, beside the coverage runs.

@@ -545,32 +545,44 @@ their messages.
        relay's and the requests' handshakes, "two tokens in one slot", "token
        taken outside a slot", "tokens closer than two cycles", lost slots of
        initialization, frames and maintenance, "maintenance waited past its
-       share of slots", "commands and sweeps do not alternate", frame, sweep
+       share of slots", "commands and sweeps do not alternate", "sweep request
+       waited more than" its bound of ``4 x MAINTENANCE_SHARE`` cycles, frame, sweep
        and command token fields against shadow copies, "maintenance tick is
        neither the oldest waiting nor the current tick", "tick decreased in
        token order", "token tick ahead of the current tick", the payload FIFO
        pushed with each accepted descriptor, and credits against held
        reservations
    * - ``nat_frer_recover_checker``
-     - "RAM read and write in one cycle", "deferred write not made in the
-       next cycle", "tokens less than two cycles apart", "downstream token not
-       five cycles after its upstream one", "token changed in the pipeline",
-       results of tokens that are no frame, touched and discard, the discard
-       reason of each table, done pulses, events only from frames and sweeps of
-       the compound table with the right index and deadline, "row differs from
-       the one the older token wrote", "configuration or state changed between
-       C1 and C2", the rows written by initialization, read, config, reset and
-       clear, a disabled function's frame, "frame not counted once, as passed
-       or as discarded", the lost count, and "member row holds latent fields"
+     - "RAM read and write in one cycle", the read each token needs in its R
+       cycle, every retired row written at its row in W or, behind a read, in
+       the next cycle, and no other write, "tokens less than two cycles apart",
+       "downstream token not five cycles after its upstream one", "token
+       changed in the pipeline", results of tokens that are no frame, touched
+       and discard, the discard reason of each table, done pulses, events only
+       from frames and sweeps of the compound table with the right index and
+       deadline, "row differs from the one the older token wrote", "configuration
+       or state changed between C1 and C2", the row, verdict and event against
+       the same token applied alone to the row its function last wrote, the rows
+       written by initialization, read, config, reset and clear, a disabled
+       function's frame, "frame not counted once, as passed or as discarded",
+       the lost count, "member row holds latent fields", and no sequence number
+       passed twice inside the checker's own window between resets
    * - ``nat_frer_sweep_checker``
      - Reset state, "tick differs from the reference timer" (a timer in plain
-       48-bit arithmetic), tick steps of one, and the order, range and
-       stability of initialization and sweep requests
+       48-bit arithmetic), tick steps of one, the order, range and stability of
+       initialization and sweep requests, and "function waited past the visit
+       bound" (``NUM_MEMBERS x 4 x MAINTENANCE_SHARE`` cycles)
    * - ``nat_frer_output_checker``
      - "an output is valid in reset", each verdict against its payload and
        steered into its own FIFO, FIFOs never full at a verdict, each offer
        equal to its FIFO's head, credit returns, stalled offers held, and
        counter pulses
+   * - ``nat_frer_checker``
+     - At the top, every frame token and verdict backed by an admitted
+       descriptor, every pass and release transfer the oldest descriptor owed
+       to its output, at most 16 owed to an output and 31 outstanding, and
+       "descriptor not at its ready output 24 cycles after admission" for one
+       that found the ingress FIFO and its output FIFO empty
 
 ``nat_frer_recover_checker`` also has cover properties for each forwarding
 source (near, middle and far, alone and together), for a deferred write, and for
@@ -626,6 +638,211 @@ asked for. Exactness is judged by
 the reference model on every run. The clock target is reported by
 ``make synth_frer`` at the slow corner.
 
-No SymbiYosys proof of the engine is written yet, and ``make coverage`` leaves
-out both FRER lists, so the engine's line and branch coverage is not measured
-yet.
+The SymbiYosys proofs of the engine (``make formal``) prove the assertions of
+the recovery, ingress, sweep and top checkers at 2 functions per table, history
+length 4 and 4-bit sequence numbers. They are listed with their depths and
+covers in ``dv/formal/README.rst``.
+
+
+Coverage
+========
+
+``make coverage`` measures the engine together with the shaper. It builds both
+FRER benches in Verilator, runs every test and seed of both FRER lists against
+those builds, listed after the shaper's lists, and merges the FRER runs apart
+from the shaper's. Each block is judged on its own runs, so the engine's figures
+count the lines and branches of ``rtl/frer`` and of the library units it uses
+(``nat_fifo`` and ``nat_ram_sp``) from the FRER runs alone. The target is 90% of
+lines and of branches, and every cover point below must be hit. The measure is
+the shaper's (see the shaper's test plan, section Coverage measure). The bound
+checkers of the engine and of the library are left out, and every exclusion is
+listed with its reason in ``dv/coverage/exclusions_frer.txt``. The merged data,
+the report and the annotated sources are left in ``build/coverage`` as
+``coverage_frer.dat``, ``coverage_frer_report.txt`` and
+``annotated_coverage_frer``. A test that fails in Verilator alone is listed with
+its reason in ``dv/coverage/known_issues.txt``.
+
+The cover points are in the testbench module ``nat_frer_cover``, which is bound
+into ``nat_frer_tb``. They watch the ports and the reference model, never the
+design. A point on a decision of the recovery rules follows each frame through
+the model and compares the rows of its functions just before and just after the
+model evaluated it, so it shows what the model decided. A point on a register
+access reads the model after the monitor has handed it the completed access.
+The pipeline bench has no cover points, and its runs count toward the line and
+branch figures.
+
+Two constructs of the benches behave differently in Verilator. A variable that
+a test has forced keeps the forced value after ``release`` until its next
+assignment, so the relay drives ``in_valid`` through a continuous assignment,
+which ``release`` restores at once. ``$assertoff`` and ``$asserton`` act on every
+assertion whatever scope they name. In the pipeline bench the four recovery
+checkers hold every assertion, so ``recover_counter_wrap`` turns off the same
+assertions in both simulators.
+
+Handshakes and reset
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - What it shows
+     - Tests
+   * - ``cover_ingress_stall``
+     - Ingress back-pressure, ``in_valid`` high with ``in_ready`` low after
+       initialization
+     - ``frer_backpressure``, ``frer_release_hold``, ``frer_latent_saturated``
+   * - ``cover_pass_stalled_release_flows``
+     - A pass offer held by ``pass_ready`` low while a release transfers
+     - ``frer_pass_hold``, ``frer_backpressure``
+   * - ``cover_release_stalled_pass_flows``
+     - A release offer held by ``release_ready`` low while a pass transfers
+     - ``frer_release_hold``, ``frer_backpressure``
+   * - ``cover_both_outputs``
+     - Both outputs transfer in one cycle
+     - ``frer_backpressure``, ``frer_random``
+   * - ``cover_reset_with_ingress``
+     - Reset asserted while the relay offers a descriptor
+     - ``frer_reset_traffic``, ``frer_reset_state``
+   * - ``cover_reset_with_output``
+     - Reset asserted while an output is valid
+     - ``frer_reset_traffic``, ``frer_reset_state``
+   * - ``cover_apb_first_cycle``
+     - An APB setup phase in the first cycle after reset
+     - ``frer_register_rules``, ``frer_reset_state``, ``frer_tick_period``
+   * - ``cover_command_in_init``
+     - A command whose access phase began during initialization, completed
+       after it
+     - ``frer_reset_traffic``, ``frer_reset_state``
+
+Verdicts and recovery rules
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - What it shows
+     - Tests
+   * - ``cover_pass``
+     - A passed descriptor leaves on the pass output
+     - every test with traffic
+   * - ``cover_release_duplicate``, ``cover_release_rogue``,
+       ``cover_release_tagless``, ``cover_release_member``
+     - A discarded copy leaves on the release output with each reason
+     - ``frer_copies``, ``frer_window``, ``frer_tagless``, ``frer_member``
+   * - ``cover_bypass``
+     - A frame that no enabled function touched, counted in ``COUNT_BYPASS``
+       by the model
+     - ``frer_member``, ``frer_sweep_saturated``, ``frer_random``
+   * - ``cover_take_any_pass``
+     - A compound function in ``TakeAny`` passes a frame
+     - ``frer_copies``, ``frer_wrap``, ``frer_random``
+   * - ``cover_tagless_pass``
+     - A compound function with ``TakeNoSequence`` passes a frame without a
+       sequence number
+     - ``frer_tagless``, ``frer_tagless_timeout``
+   * - ``cover_match_pass``, ``cover_match_duplicate``
+     - The match algorithm passes a frame and discards a repeat
+     - ``frer_match``, ``frer_config_rewrite``
+   * - ``cover_window_upper_inside``, ``cover_window_upper_rogue``
+     - A frame at ``delta = length - 1`` and at ``delta = length`` in the vector
+       algorithm
+     - ``frer_window``, ``frer_window_edges``
+   * - ``cover_window_lower_inside``, ``cover_window_lower_rogue``
+     - A frame at ``delta = 1 - length`` and at ``delta = -length``
+     - ``frer_window``, ``frer_limits``
+   * - ``cover_sequence_wrap``
+     - A frame ahead of ``RecovSeqNum`` across the wrap of the sequence number
+     - ``frer_wrap``, ``frer_window_edges``
+   * - ``cover_out_of_order``
+     - Out-of-order counted by a frame
+     - ``frer_copies``, ``frer_example``, ``frer_random``
+   * - ``cover_lost``
+     - Lost counted by a frame
+     - ``frer_wrap``, ``frer_example``, ``frer_random``
+
+Time, timeouts and latent errors
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - What it shows
+     - Tests
+   * - ``cover_timeout_member_frame``, ``cover_timeout_compound_frame``
+     - A frame applies the timeout of its member and of its compound function
+     - ``frer_example``, ``frer_limits``, ``frer_tagless_timeout``
+   * - ``cover_timeout_sweep``
+     - A read command shows a timeout that only a sweep can have applied, its
+       deadline a whole sweep interval past with no frame of the function
+     - ``frer_timeout``, ``frer_sweep_saturated``, ``frer_tick_wrap``
+   * - ``cover_latent_test_frame``
+     - A frame runs a due latent test
+     - ``frer_example``, ``frer_latent_behind``, ``frer_latent_order``
+   * - ``cover_latent_test_sweep``
+     - A read command shows a latent test that only a sweep can have run
+     - ``frer_sweep_saturated``, ``frer_sweep_overflow``, ``frer_slots``
+   * - ``cover_latent_rebase``
+     - A frame rebases the latent test (latent reset)
+     - ``frer_latent_order``, ``frer_latent_saturated``
+   * - ``cover_latent_raised``
+     - The model raises a latent-error event
+     - ``frer_example``, ``frer_latent_overflow``, ``frer_latent_config``
+   * - ``cover_event_popped``, ``cover_event_from_sweep``
+     - An ``EVENT`` read pops an event, and one that no frame raised
+     - ``frer_latent_overflow``, ``frer_sweep_overflow``, ``frer_slots``
+   * - ``cover_event_overflow``
+     - ``STATUS`` or ``COUNT_EVENT_OVERFLOW`` reads show a dropped event
+     - ``frer_latent_overflow``, ``frer_sweep_overflow``,
+       ``frer_event_clear_drop``
+   * - ``cover_overflow_cleared``
+     - ``EVENT_CLEAR`` written with bit 0 set
+     - ``frer_latent_overflow``, ``frer_event_clear_drop``
+   * - ``cover_irq``
+     - ``irq`` high
+     - ``frer_example``, ``frer_latent_overflow``, ``frer_reset_state``
+   * - ``cover_tick_wrap``
+     - ``TICK`` wraps from 2^22 - 1 to 0 in the model's timer
+     - ``frer_tick_wrap``, ``frer_tick_wrap_traffic``
+   * - ``cover_local_time_wrap``
+     - ``local_time`` wraps
+     - ``frer_tick_wrap``, ``frer_tick_wrap_traffic``
+   * - ``cover_tick_period_write``
+     - An accepted ``TICK_PERIOD`` write
+     - ``frer_tick_period``, ``frer_example``
+
+Registers and commands
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - What it shows
+     - Tests
+   * - ``commands.op_point``, ``table_point`` and ``op_table_cross``
+     - Every accepted command (config, reset, clear and read) in both tables
+     - ``frer_command_race``, ``frer_slots``
+   * - ``refusals.code_point``, one bin per code
+     - Every error code of a refused access, as the model gives it
+     - ``frer_registers``, ``frer_register_rules``, ``frer_latent_refusals``
+   * - ``cover_refused_read``
+     - A refused read
+     - ``frer_registers``, ``frer_register_rules``
+
+Results
+-------
+
+A full ``make coverage`` run merged all 96 runs of the FRER lists (64
+top-level and 32 pipeline runs), and every run passed in Verilator. It reached
+99.7% of lines (320 of 321), 100% of branches (224 of 224) and all 64 cover
+points. The line not reached is the default arm of the APB state machine in the
+register unit, which only a state value outside the seven named states can
+take. Together with the shaper's 113 runs the target took 15 min 52 s with
+three jobs.

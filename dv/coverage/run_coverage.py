@@ -15,8 +15,6 @@ ROOT = HERE.parents[1]
 sys.path.insert(0, str(HERE.parent))
 from run_tests import read_known, read_list  # noqa: E402
 
-COVER_FILE = "dv/tb/nat_cover.sv"
-
 
 def read_points(path):
     # C '<key>\x02<value>\x01...' <count>, one point a line
@@ -56,16 +54,16 @@ def figures(lines_hit, lines, branches_hit, branches):
                     for hit, count in ((lines_hit, lines), (branches_hit, branches)))
 
 
-def report(points, rules, target):
+def report(points, rules, target, cover_file, rtl):
     sources = {}
     blocks = Counter()
     covers = Counter()
     for fields, count in points:
         name, kind, first = fields["f"], fields.get("t"), int(fields.get("l", 0))
-        if name == COVER_FILE and kind in ("user", "covergroup"):
+        if name == cover_file and kind in ("user", "covergroup"):
             covers[fields["h"]] += count
             continue
-        if kind not in ("line", "branch") or not name.startswith("rtl/"):
+        if kind not in ("line", "branch") or not any(fnmatch.fnmatch(name, glob) for glob in rtl):
             continue
         text = sources.setdefault(name, (ROOT / name).read_text().splitlines())
         line = text[first - 1] if 0 < first <= len(text) else ""
@@ -87,14 +85,14 @@ def report(points, rules, target):
         for number in spans(span) if span else [first]:
             lines[number] = lines.get(number, True) and count > 0
 
-    out = [f"{'file':34} {'lines':>19} {'branches':>19}"]
+    out = [f"{'file':40} {'lines':>19} {'branches':>19}"]
     totals = [0, 0, 0, 0]
     for name in sorted(files):
         lines, branches = files[name]
         row = [sum(lines.values()), len(lines), sum(branches), len(branches)]
         totals = [total + value for total, value in zip(totals, row)]
-        out.append(f"{name:34} {figures(*row)}")
-    out.append(f"{'total':34} {figures(*totals)}")
+        out.append(f"{name:40} {figures(*row)}")
+    out.append(f"{'total':40} {figures(*totals)}")
     line_percent = 100.0 * totals[0] / max(totals[1], 1)
     branch_percent = 100.0 * totals[2] / max(totals[3], 1)
     out.append(f"METRIC coverage_lines {line_percent:.1f} % target >= {target}")
@@ -120,6 +118,12 @@ def main():
     parser.add_argument("--list", nargs="*", help="test lists (default: dv/tests/test_list*.txt)")
     parser.add_argument("--known", nargs="*", default=[], help="known issues")
     parser.add_argument("--target", type=float, default=90.0, help="line and branch target in %%")
+    parser.add_argument("--cover-file", default="dv/tb/nat_cover.sv",
+                        help="module of the block's cover points")
+    parser.add_argument("--rtl", nargs="+", default=["rtl/*"], help="RTL files of the block (globs)")
+    parser.add_argument("--exclusions", default="exclusions.txt",
+                        help="exclusions of the block, in dv/coverage")
+    parser.add_argument("--name", default="coverage", help="name of the merged data and report")
     args = parser.parse_args()
 
     folder = Path(args.build)
@@ -139,22 +143,23 @@ def main():
                     print(f"ERROR {test.name} seed {seed}: no coverage data in {data}")
                     ok = False
 
-    merged = folder / "coverage.dat"
+    merged = folder / f"{args.name}.dat"
     merged.unlink(missing_ok=True)
     if not datas or subprocess.run(["verilator_coverage", "--write", str(merged), *datas]).returncode:
         print("ERROR the runs could not be merged")
         return 1
-    subprocess.run(["verilator_coverage", "--annotate", str(folder / "annotated"),
+    annotated = folder / ("annotated" if args.name == "coverage" else f"annotated_{args.name}")
+    subprocess.run(["verilator_coverage", "--annotate", str(annotated),
                     "--annotate-min", "1", str(merged)], stdout=subprocess.DEVNULL, check=True)
     try:
-        out, passed = report(read_points(merged), read_exclusions(HERE / "exclusions.txt"),
-                             args.target)
+        out, passed = report(read_points(merged), read_exclusions(HERE / args.exclusions),
+                             args.target, args.cover_file, args.rtl)
     except (OSError, ValueError) as error:
         print(f"ERROR {error}")
         return 1
-    (folder / "coverage_report.txt").write_text("\n".join(out) + "\n")
+    (folder / f"{args.name}_report.txt").write_text("\n".join(out) + "\n")
     print("\n".join(out))
-    print(f"merged {len(datas)} runs, annotated sources in {folder / 'annotated'}")
+    print(f"merged {len(datas)} runs, annotated sources in {annotated}")
     return 0 if ok and passed else 1
 
 

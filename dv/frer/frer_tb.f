@@ -9,4 +9,5 @@ tb/nat_frer_relay_bfm.sv
 tb/nat_frer_sink_bfm.sv
 tb/nat_frer_tb_checker.sv
 tb/nat_frer_tb.sv
+tb/nat_frer_cover.sv
 fw/nat_frer_fw.c

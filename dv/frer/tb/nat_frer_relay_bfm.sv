@@ -16,8 +16,15 @@ module nat_frer_relay_bfm
   longint unsigned sent = 0;
   bit busy = 1'b0;
 
+  // A test forces in_valid for a moment. Driven through a continuous assignment,
+  // it returns to the relay's value on release in every simulator, where Verilator
+  // would otherwise keep the forced value until the next assignment.
+  logic valid;
+
+  assign in_valid = valid;
+
   initial begin
-    in_valid   = 1'b0;
+    valid      = 1'b0;
     in_payload = '0;
   end
 
@@ -57,14 +64,14 @@ module nat_frer_relay_bfm
           @(posedge clk);
           #1;
         end
-        in_valid   = 1'b1;
+        valid      = 1'b1;
         in_payload = item.payload;
         do @(posedge clk); while (!in_ready);
         sent++;
         #1;
         if (pending.size() == 0 || pending[0].delay != 0 || pending[0].not_before > cycle ||
             idle_percent != 0) begin
-          in_valid = 1'b0;
+          valid = 1'b0;
         end
         busy = 1'b0;
       end

@@ -80,15 +80,15 @@ PNR_REPORT_CMD = $(PNR_FLOW_CMD) run RUN_SCRIPT=$(abspath $(PNR_REPORT)) RUN_LOG
 
 # Netlist testbench on a netlist from X with the kit's cell models and the
 # macro models, and on the RTL at the same size. The bench reads its block's
-# package (PNR_NETLIST_PKG), which the netlist no longer holds, and its top is
-# named as its file.
+# package (PNR_NETLIST_PKG), which the netlist no longer holds, and the APB
+# master in dv/common, and its top is named as its file.
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v $(wildcard rtl/lib/asap7/*.sv)
 PNR_NETLIST_TOP = $(basename $(notdir $(PNR_NETLIST_TB)))
-PNR_NETLIST_SIM = poppy sim -nospecify $(PNR_NETLIST_PKG) $(1) $(addprefix -v ,$(PNR_CELL_MODELS)) \
+PNR_NETLIST_SIM = poppy sim -nospecify +incdir+dv/common $(PNR_NETLIST_PKG) $(1) $(addprefix -v ,$(PNR_CELL_MODELS)) \
 	$(PNR_NETLIST_TB) --top $(PNR_NETLIST_TOP) $(addprefix -G ,$(PNR_NETLIST_SIZE)) > $(2) 2>&1 \
 	&& grep -q '^TEST PASSED' $(2) || { tail -n 20 $(2); false; }
-PNR_RTL_SIM = poppy sim -D NAT_NETLIST_RTL -F $(RTL_LIST) -F $(CHECKER_LIST) $(PNR_NETLIST_TB) \
+PNR_RTL_SIM = poppy sim -D NAT_NETLIST_RTL +incdir+dv/common -F $(RTL_LIST) -F $(CHECKER_LIST) $(PNR_NETLIST_TB) \
 	--top $(PNR_NETLIST_TOP) $(addprefix -G ,$(PNR_NETLIST_SIZE)) > $(1) 2>&1 \
 	&& grep -q '^TEST PASSED' $(1) || { tail -n 20 $(1); false; }
 

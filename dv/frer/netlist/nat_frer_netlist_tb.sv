@@ -609,62 +609,13 @@ module nat_frer_netlist_tb;
     time_frozen = was_frozen;
   endtask
 
-  // APB master, completion sampled in mid-cycle. Only an accepted command may
-  // wait, every other access completes in its first access cycle.
-  task automatic apb_transfer(input bit write, input logic [APB_ADDR_W-1:0] address,
-                              input logic [APB_DATA_W-1:0] data,
-                              output logic [APB_DATA_W-1:0] read_data, output bit error);
-    int unsigned waited;
-    int unsigned limit;
-    limit = (write && address == REG_FN_COMMAND) ? COMMAND_WAIT_MAX : 0;
-    @(posedge clk);
-    #(DRIVE_DELAY);
-    paddr = address;
-    pwrite = write;
-    pwdata = data;
-    pstrb = write ? 4'hF : 4'h0;
-    psel = 1'b1;
-    penable = 1'b0;
-    @(posedge clk);
-    #(DRIVE_DELAY);
-    penable = 1'b1;
-    waited  = 0;
-    forever begin
-      @(negedge clk);
-      if (pready === 1'b1 || waited > COMMAND_WAIT_MAX) break;
-      waited++;
-    end
-    if (pready !== 1'b1) fail($sformatf("APB %h: no completion after %0d cycles", address, waited));
-    else if (waited > limit)
-      fail($sformatf("APB %h: %0d wait states, %0d allowed", address, waited, limit));
-    read_data = prdata;
-    error = pslverr;
-    @(posedge clk);
-    #(DRIVE_DELAY);
-    psel = 1'b0;
-    penable = 1'b0;
-  endtask
+  // APB master. Only an accepted command may wait, every other access
+  // completes in its first access cycle.
+  function automatic int unsigned wait_limit(input bit write, input logic [APB_ADDR_W-1:0] address);
+    return (write && address == REG_FN_COMMAND) ? COMMAND_WAIT_MAX : 0;
+  endfunction
 
-  task automatic apb_write(input logic [APB_ADDR_W-1:0] address, input logic [APB_DATA_W-1:0] data);
-    logic [APB_DATA_W-1:0] ignored;
-    bit error;
-    apb_transfer(1'b1, address, data, ignored, error);
-    if (error !== 1'b0) fail($sformatf("APB write %h data %h: pslverr %b", address, data, error));
-  endtask
-
-  task automatic apb_read(input logic [APB_ADDR_W-1:0] address, output logic [APB_DATA_W-1:0] data);
-    bit error;
-    apb_transfer(1'b0, address, '0, data, error);
-    if (error !== 1'b0) fail($sformatf("APB read %h: pslverr %b", address, error));
-    if ($isunknown(data)) fail($sformatf("APB read %h: data %h unknown", address, data));
-  endtask
-
-  task automatic expect_register(input logic [APB_ADDR_W-1:0] address, input string name,
-                                 input logic [APB_DATA_W-1:0] expected);
-    logic [APB_DATA_W-1:0] data;
-    apb_read(address, data);
-    if (data !== expected) fail($sformatf("%s reads %h, expected %h", name, data, expected));
-  endtask
+  `include "nat_netlist_apb.svh"
 
   // Firmware calls
   function automatic logic [APB_DATA_W-1:0] config_word(input config_t settings);

@@ -11,7 +11,7 @@ The block is hand-written SystemVerilog for one 480 MHz clock on ASAP7.
 
 The repository also holds the first companion block of the shaper, the IEEE
 802.1CB FRER engine, which is usable alone and is described in its own section
-below. It is complete at its top and tested there, but not yet released.
+below. It has a release 1.0 of its own.
 
 ```
                    APB4                                         local_time
@@ -90,9 +90,10 @@ Inside each target the jobs follow the machine's cores (`nproc`): the coverage
 build and runs use every core, and the tests, mutants and proofs half of them.
 The tools and their versions are listed in `tools/README.rst`.
 
-`make lint`, `make elab`, `make test` and `make mutants` check both blocks. The
-FRER engine also builds and tests alone with `make lint_frer`, `make elab_frer`,
-`make test_frer` and `make synth_frer`, and `make model` runs its Murphi models
+`make lint`, `make elab`, `make test`, `make coverage`, `make formal`,
+`make mutants` and `make pnr` check both blocks. The FRER engine also builds and
+tests alone with `make lint_frer`, `make elab_frer`, `make test_frer`,
+`make synth_frer` and `make pnr_frer`, and `make model` runs its Murphi models
 (outside CI).
 
 ## Measured results
@@ -145,6 +146,8 @@ synthesis move by up to about 110 ps between runs of nearly equal logic.
 | A pending head more than 2^44 + 2^40 LSB ahead of local time at install is offered at once | No eligibility time the scheduler assigns can be that far ahead; the window is the specification's. |
 
 ## FRER engine
+
+Release 1.0.
 
 The FRER engine (`nat_frer`) runs IEEE 802.1CB-2017 sequence recovery at a
 merge point of the same switch. The relay hands it one descriptor per received
@@ -210,7 +213,13 @@ the pipeline are described in `dv/model/README.rst`.
 | Verdicts, counters and events equal to the reference model | no mismatch | none: 41 top-level tests in 64 runs and 15 pipeline tests in 32 runs pass | `make test_frer` |
 | Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +65.8 ps layout estimate, +81.1 ps plain timing of unbuffered nets | `make synth_frer` |
 | Area and size, full size | | 39,424 um2 (macros 33,023, twelve 256 x 256 RAMs), 44,149 cells, 10,859 flops | `make synth_frer` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90 %, every point | 99.7 % of lines (320 of 321), 100 % of branches (224 of 224), 64 of 64 cover points, over 96 runs | `make coverage` |
+| Proofs and covers at 2 functions a table, history length 4, 4-bit sequence numbers | all pass | 20 of 20: 12 bounded proofs at depths 17 to 300, 2 unbounded proofs of the sweep bound and 6 covers | `make formal` |
 | Mutants, 30 one-line RTL faults | every one killed, proved equivalent or waived (at most two) | 30 killed | `make mutants` |
+| Routed layout, whole at release size | no negative slack, no DRC, all nets routed | setup +284.7 / +598.0 ps, hold +22.4 / +16.6 ps (slow / fast corner), 0 DRC, 0 unrouted, 52,093 cells, 3,607 hold buffers | `make pnr` |
+| Routed netlist equal to the RTL | proved | equivalent | `make pnr` |
+| Worked example on the synthesized and routed netlists | passes | passes on both, and on the RTL | `make pnr` |
+| Reset of the netlists from X | every control output known | passes on both | `make pnr` |
 | Protocol model, two paths, 3-bit sequence space, history length 3 | every property holds, no deadlock | holds, 466,176 states | `make model` |
 | Lint and synthesis lint | no warning without a written reason | none | `make lint_frer`, `make elab_frer` |
 | Pipeline model, two functions a table, forwarding, sweeps and commands | no error, within five minutes | no error in 1,640,603 states over three scenarios, 2.5 minutes | `make model` |
@@ -219,9 +228,13 @@ the pipeline are described in `dv/model/README.rst`.
 
 | Issue | Reason |
 |---|---|
-| No line and branch coverage, proofs or layout yet | `make coverage`, `make formal` and `make pnr` do not take the FRER engine yet. Its bound checkers run in every simulation. |
-| The timing margin of the compound pipeline moves between runs | Both slacks are positive, but the same recovery RTL gave +4.8 ps plain and +33.1 ps estimated before the FIFOs moved into the library, and +81.1 and +65.8 ps after. Synthesis trades spare time for area, and results move by up to about 100 ps between runs of nearly equal logic. The worst paths run from the compound pipeline's C1 operation decode into its C2 findings. |
-| Two latent deadlines of one kind could pass between tokens at other sizes | Found by reasoning and not run. A sweep token carries the tick of the oldest waiting descriptor, which can lag the current tick by some 20 cycles under saturated ingress, so the interval between two sweeps of a function in ticks can exceed the refused limit by that much. At the release size every compound function is swept twice a lap, which halves the interval. With `NUM_COMPOUNDS` equal to `NUM_MEMBERS` and a latent period at the limit, a test could fall due twice between tokens and then run one token late. |
+| Most proofs are bounded | Only the two proofs of the sweep bound are unbounded. The latency proof checks descriptors admitted up to cycle 11, and the proof that compares each compound token with the same token applied alone stops before two frames four cycles apart. Induction was not tried on the recovery and flow harnesses. The depths and covers are in `dv/formal/README.rst`. |
+| Two proofs compare the pipeline with its own stage logic | `frer_recover_alone_*` prove that the pipeline equals one token at a time through the same stage modules, so they cannot see a fault in a rule itself. The rules are checked against the reference model in every test and by the window proofs. |
+| Both output FIFOs full at once is not covered | It cannot happen, because admission reserves an entry in each, so at most 31 descriptors wait in both. The covers fill each FIFO in a run of its own, and the checker asserts the bound of 31. |
+| One RTL line is not covered | The `default` arm of the register unit's APB state machine is taken only when its state register holds an unused encoding, which no run gives it. |
+| `$assertoff` acts on every assertion in Verilator | Verilator ignores the scope it names. In the pipeline bench all assertions are in the four recovery checkers, so `recover_counter_wrap` turns off the same ones in both simulators. |
+| How close the tests come to the sweep bounds was not measured | Every test checks both bounds. At the release size the sweep gap bound is 256 cycles and the visit bound 262,144 cycles, and the longest gap and visit seen in the tests were not recorded. The proofs reach both bounds exactly at their small size. |
+| The timing margin of the compound pipeline moves between runs | Both slacks are positive, but the same recovery RTL gave +4.8 ps plain and +33.1 ps estimated before the FIFOs moved into the library, and +81.1 and +65.8 ps after. Synthesis trades spare time for area, and results move by up to about 100 ps between runs of nearly equal logic. The worst estimated path runs from the compound pipeline's C2 stage into its C3 row, and the worst plain path from its C3 base into the C4 difference. |
 | The pipeline model never has colliding tokens in both tables at once | To fit its five-minute budget, only one table takes commands in each live scenario and the other stays unconfigured, and the latent test runs on every token rather than at deadlines (`dv/model/README.rst`). The pipeline bench's random and distance tests run both tables together. |
 | The model is lenient on the overflow flag after a clear | Once any event can have been dropped, the reference model accepts a set overflow flag for the rest of the run, even after an `EVENT_CLEAR`. `frer_event_clear_drop` checks the flag after each clear itself. The cycle in which a drop meets a clear cannot be seen at the ports, so that test sweeps the write across it and checks the limits on both sides. |
 | Lowering `TICK_PERIOD` is not checked against configured functions | The latent period check uses the tick period at the command, so firmware sets the tick period before it configures latent error detection, as the specification says. |

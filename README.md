@@ -125,7 +125,7 @@ most runs.
 | Proofs and covers at the formal sizes | all pass | 19 of 19: 11 bounded proofs at depths 7 to 32 and 8 covers | `make formal` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90 %, every point | 99.4 % of lines (481 of 484), 100 % of branches (452 of 452), 100 of 100 cover points, over 113 runs | `make coverage` |
 | Mutants, 30 one-line RTL faults | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent (m07), none waived | `make mutants` |
-| CI, `.ci/run` on a clean clone with an empty `HOME`, both blocks | about half an hour | passed in 14 min 20 s on the 8-core machine, with 209 test runs, 19 proofs, 113 coverage runs and 60 mutants | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty `HOME`, both blocks | about half an hour | passed in 18 min 25 s on the 8-core machine, with 209 test runs, 39 proofs, 209 coverage runs and 60 mutants | `.ci/run` |
 
 The two synthesis slacks bracket the result. The estimate places buffers on
 high-fanout nets as the layout does, while the plain timing leaves them

@@ -624,29 +624,28 @@ module nat_frer_recover_checker #(
   else $error("nat_frer_recover: sequence number passed twice within its window");
 
   // Tokens retired in the last four cycles, for the covers
+  logic frame_here;
   logic [BEHIND:1] behind_frame;
   logic [2:1] behind_any;
   index_t behind_index[1:BEHIND];
+
+  assign frame_here = retire && w_op == OP_FRAME && start_w.settings.enable;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       behind_frame <= '0;
       behind_any   <= '0;
     end else begin
-      behind_frame <= {
-        behind_frame[BEHIND-1:1], retire && w_op == OP_FRAME && start_w.settings.enable
-      };
-      behind_any <= {behind_any[1], retire};
+      behind_frame <= {behind_frame[BEHIND-1:1], frame_here};
+      behind_any   <= {behind_any[1], retire};
     end
     behind_index[1] <= w_index;
     for (int k = 2; k <= BEHIND; k++) behind_index[k] <= behind_index[k-1];
   end
 
-  logic frame_here;
   logic frame_two_ahead;
   logic frame_four_ahead;
 
-  assign frame_here = retire && w_op == OP_FRAME && start_w.settings.enable;
   assign frame_two_ahead = behind_frame[2] && behind_index[2] == w_index;
   assign frame_four_ahead = behind_frame[4] && behind_index[4] == w_index
       && !(behind_any[2] && behind_index[2] == w_index);

@@ -96,7 +96,7 @@ define PNR_LAYOUT
 	  || echo "netlist test on the synthesized netlist" >> $(PNR_FAILURES))
 	cp $(PNR_DIR)/synth/$(TOP).v $(PNR_FLOW_RESULTS)/1_2_yosys.v
 	cp $(SDC) $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
-	NAT_TIME_RESET=1 $(PNR_FLOW_CMD) finish
+	$(PNR_FLOW_CMD) finish
 	$(PNR_REPORT_CMD) || echo "sign-off figures" >> $(PNR_FAILURES)
 	cp $(PNR_FLOW_RESULTS)/6_final.v $(PNR_DIR)/proof/routed.v
 	$(if $(PNR_NETLIST_TB),$(call PNR_NETLIST_SIM,$(PNR_DIR)/proof/routed.v,$(PNR_DIR)/proof/netlist_sim.log) \

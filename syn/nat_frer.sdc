@@ -17,17 +17,10 @@ set_clock_uncertainty -setup 40 [get_clocks {clk clk_inputs}]
 # Hold launches and captures on one edge, so jitter drops out and only skew is left
 set_clock_uncertainty -hold 10 [get_clocks {clk clk_inputs}]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $input_max -clock clk_inputs $data_inputs
-set_input_delay -min $input_min -clock clk_inputs $data_inputs
+# rst_n is a synchronous reset that the next-state logic reads like any data
+# input, so it gets the same delays
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $input_max -clock clk_inputs $inputs
+set_input_delay -min $input_min -clock clk_inputs $inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
-
-# The reset net is one unbuffered fanout tree before placement, so synthesis
-# times data pins only; the layout flow times rst_n after buffering.
-if {![info exists ::env(NAT_TIME_RESET)]} {
-  set_false_path -from [get_ports rst_n]
-} else {
-  set_input_delay -max $input_max -clock clk_inputs [get_ports rst_n]
-  set_input_delay -min $input_min -clock clk_inputs [get_ports rst_n]
-}

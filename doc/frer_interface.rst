@@ -454,10 +454,13 @@ With ``v = passed * (paths - 1) - discarded`` in 32-bit two's complement:
 
 When both are due, the earlier deadline goes first, and the test goes first when
 the two are equal. A rebase due before a test therefore leaves that test a zero
-difference, exactly as a sweep between the two deadlines would. A period shorter than the worst-case
-sweep interval (546,134 ns, see Sweeps) is refused, so at most one deadline of
-each kind passes between two tokens of a function. The event FIFO holds 16
-events. An event that finds it full is dropped, and the overflow flag and
+difference, exactly as a sweep between the two deadlines would. A period shorter
+than the worst-case sweep interval (546,134 ns, see Sweeps) is refused, so at
+most one deadline of each kind passes between two tokens of a function. The
+period check assumes local time at real speed. Where local time runs faster (see
+Time and ticks), more than one deadline can pass between two tokens of a
+function, and the latent outcome is free. The event FIFO holds 16 events. An
+event that finds it full is dropped, and the overflow flag and
 ``COUNT_EVENT_OVERFLOW`` record the loss. Events of one function come in deadline
 order. The order of events of different functions is free.
 
@@ -468,13 +471,14 @@ The sweeper visits member function ``i`` and compound function ``i mod
 NUM_COMPOUNDS`` together, for ``i = 0, 1, .., NUM_MEMBERS - 1`` and around again.
 A sweep applies a due timeout, runs due latent-error work, and pulls a
 ``restart_tick`` older than 2^20 ticks forward to ``t - 2^20``, which changes no
-decision because every period is below 2^20. It does nothing else. Sweeps take
-slots that no frame uses. Under saturated ingress one slot in 64 still goes to
-maintenance, and sweeps and commands alternate when both wait, so every function
-is visited within 1,024 x 256 cycles (546,134 ns). A counter
-read shows a timeout or latent deadline that has fallen due only once a frame or
-sweep of the function has processed it, so such a read can show the count before
-or after it, but no later than one sweep interval after the deadline.
+decision because every period is below 2^20. It does nothing else. A sweep
+applies no timeout to a disabled function. Sweeps take slots that no frame uses.
+Under saturated ingress one slot in 64 still goes to maintenance, and sweeps and
+commands alternate when both wait, so every function is visited within 1,024 x
+256 cycles (546,134 ns). A counter read shows a timeout or latent deadline that
+has fallen due only once a frame or sweep of the function has processed it, so
+such a read can show the count before or after it, but no later than one sweep
+interval after the deadline.
 
 
 Commands

@@ -294,6 +294,14 @@ one release, so a buffer shared by two discarded copies appears twice. The order
 of releases is free. A low ``release_ready`` can eventually stall ingress, because
 the block reserves a release slot for every descriptor it takes in.
 
+With ``release_ready`` held high and the ingress FIFO empty, the buffer of a
+discarded descriptor is presented within 11 cycles of its transfer. Each
+descriptor waiting ahead of it in the FIFO adds 2 cycles, and each buffer still
+waiting on the release port at the transfer adds one. Each stream command or
+sweep that enters the pipeline first adds 2 cycles, or up to 18 when it is on
+the stream of the descriptor or of one ahead of it, because frames of a stream
+wait while a command or sweep of that stream waits or is in the pipeline.
+
 APB4
 ----
 
@@ -630,13 +638,13 @@ Descriptor pool and credits
 The block holds ``NUM_DESCRIPTORS`` credits after reset. A kept frame takes one,
 and a credit returns when the descriptor is freed after the frame's offer has been
 transferred. A frame that finds no credit is discarded at check 6.
-``REG_POOL_FREE`` reads the number of free credits. Credits return a few cycles
-after the transfer, so the exact point of a pool discard depends on timing, with
-one exception. If no offer has been transferred since the queues were empty, the
-first ``NUM_DESCRIPTORS`` kept frames get a credit and every later frame is
-discarded at check 6. When the block is idle and every offer has been transferred,
-``REG_POOL_FREE`` reads ``NUM_DESCRIPTORS``, and at any quiet moment it reads
-``NUM_DESCRIPTORS`` minus the sum of the queue occupancies.
+``REG_POOL_FREE`` reads the number of free credits. A credit returns in the cycle
+its frame leaves the occupancy count, so the exact point of a pool discard depends
+on timing, with one exception. If no offer has been transferred since the queues
+were empty, the first ``NUM_DESCRIPTORS`` kept frames get a credit and every later
+frame is discarded at check 6. When the block is idle and every offer has been
+transferred, ``REG_POOL_FREE`` reads ``NUM_DESCRIPTORS``, and at any quiet moment
+it reads ``NUM_DESCRIPTORS`` minus the sum of the queue occupancies.
 
 ``REG_QUEUE_OCCUPANCY_BASE + 4*q`` counts the frames queued in ``q`` and not yet
 freed. A transferred frame leaves the count within ``NUM_QUEUES + 8`` cycles.
@@ -694,6 +702,18 @@ shows it. The testbench taps ``nat_ats.head_bus.install_valid[lane]`` and
 ``nat_ats.head_bus.install_queue[lane]`` for lanes 0 and 1. The two lanes never
 name the same queue in one cycle.
 
+The install cycle is also bounded at the ports. With ``release_ready`` held
+high, a kept frame is installed by the later of two cycles: 13 cycles after its
+own transfer, and 7 cycles after the offer transfer of the frame ahead of it in
+its queue. A frame transferred in cycle 100 behind a frame whose offer is
+transferred in cycle 120, for example, is installed by cycle 127. The first term
+grows with the ingress FIFO, stream commands and sweeps as the release bound
+does (see Handshakes). The second grows by up to ``NUM_QUEUES - 1`` cycles when
+other queues also hold transferred frames that have not yet left their
+occupancy counts, because these leave one a cycle in round-robin order. That
+holds while the queues hold fewer than ``NUM_DESCRIPTORS / 2 - 1`` frames. With
+more, each enqueue in the meantime can add a cycle.
+
 For every head, let ``t0`` be the later of its install cycle and the first cycle
 whose ``local_time`` input is at or after its eligibility time (extended order).
 The head is offered (``offer_valid`` high with its payload) no later than cycle
@@ -734,8 +754,10 @@ Access rules
 ------------
 
 The map below gives byte addresses. Reserved bits read as 0 and ignore writes.
-An access is checked in this order, and a refused access completes with
-``pslverr`` high, changes nothing else and stores its code in ``REG_STATUS``:
+A refused access completes with ``pslverr`` high and stores its code in
+``REG_STATUS``. It changes nothing else, except that an ENABLE or DISABLE refused
+with ``ERROR_NOT_CONFIGURED`` still loads the configured bit of
+``REG_STREAM_CONFIG``. An access is checked in this order:
 
 1. An address that is not in the map reads as 0 and is refused with
    ``ERROR_ADDRESS``, read or write. Addresses whose two low bits are not
@@ -949,8 +971,8 @@ Stream registers
 
 A stream command is started by writing ``REG_STREAM_COMMAND``. The transfer holds
 ``pready`` low until the command has taken effect in the stream table and, for a
-WRITE, the ``e2f`` product is done. The command register reads back the last value
-written. A WRITE takes ``ns_per_bit`` from ``REG_STREAM_RATE_LO`` and
+WRITE, the ``e2f`` product is done. The command register reads back the last
+accepted command. A WRITE takes ``ns_per_bit`` from ``REG_STREAM_RATE_LO`` and
 ``REG_STREAM_RATE_HI``, ``burst`` from ``REG_STREAM_BURST``, and the group and
 enable flag from ``REG_STREAM_CONFIG``. These staging registers hold what software
 wrote until a READ overwrites them.
@@ -972,8 +994,9 @@ states. It is refused with ``ERROR_MRT_RANGE`` when any of bits 31 to 28 is set.
 A qmap write holds ``pready`` low until every frame that looked up the old entry
 has been queued or released, so an occupancy read after it counts them. The qmap
 entry of key ``k`` is at ``REG_QMAP_BASE + 4*k`` and reads back ``{valid, queue}``.
-The owner record reads the owning key, with the ingress and egress fields
-``PORT_W`` bits wide.
+A removed entry reads 0. The owner record reads the owning key, with the ingress
+and egress fields ``PORT_W`` bits wide. The owner record of a queue without an
+owner reads 0.
 
 
 Requests that meet
@@ -1013,8 +1036,7 @@ resource, or states that the order is free.
    * - Two lanes of the head bus
      - They never install the same queue in one cycle.
    * - APB accesses
-     - They are sequential on the one APB port. A refused access changes nothing
-       but ``REG_STATUS``.
+     - They are sequential on the one APB port.
    * - Counter increment and counter read
      - The read returns the value before or after the increment.
    * - Release backpressure and traffic

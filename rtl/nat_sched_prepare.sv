@@ -80,6 +80,7 @@ module nat_sched_prepare
   logic s4_clk;
   timestamp_t s4_recovery;
   timestamp_t s4_deadline;
+  e2f_t s4_e2f;
   timestamp_t s4_arrival_less_e2f;
   logic s4_hit;
 
@@ -92,6 +93,7 @@ module nat_sched_prepare
   timestamp_t s5_deadline;
   timestamp_t s5_arrival_less_e2f;
   logic s5_clk;
+  e2f_t s5_e2f;
   timestamp_t s5_difference;
   timestamp_t s5_double_difference;
   timestamp_t s5_arrival_difference;
@@ -225,7 +227,11 @@ module nat_sched_prepare
   end
 
   assign s4_deadline = time_sum(s4_meta.arrival, TIME_W'(s4_mrt) << TIME_FRAC_W, 1'b0);
-  assign s4_arrival_less_e2f = time_sum(s4_meta.arrival, ~TIME_W'(s4_row.e2f), 1'b1);
+
+  // A sweep tests the bucket against the largest e2f the block accepts, so it
+  // keeps only buckets that a later WRITE raising e2f still finds full
+  assign s4_e2f = s4_meta.sweep ? E2F_W'(E2F_MAX) : s4_row.e2f;
+  assign s4_arrival_less_e2f = time_sum(s4_meta.arrival, ~TIME_W'(s4_e2f), 1'b1);
   assign s4_hit = snoop_write && snoop_stream == s4_meta.stream;
 
   // Stage S5
@@ -255,6 +261,9 @@ module nat_sched_prepare
     end
   end
 
+  // Sweeps take the largest e2f, as in S4
+  assign s5_e2f = s5_meta.sweep ? E2F_W'(E2F_MAX) : s5_row.e2f;
+
   // A frame exactly one burst long takes L - e2f as zero, so a kept frame
   // leaves B at its own eligibility time instead of up to two LSB later.
   always_comb begin
@@ -263,8 +272,8 @@ module nat_sched_prepare
       s5_double_difference = s5_recovery;
       s5_arrival_difference = s5_meta.arrival;
     end else begin
-      s5_difference = time_sum(s5_recovery, ~TIME_W'(s5_row.e2f), 1'b1);
-      s5_double_difference = time_sum(s5_recovery << 1, ~TIME_W'(s5_row.e2f), 1'b1);
+      s5_difference = time_sum(s5_recovery, ~TIME_W'(s5_e2f), 1'b1);
+      s5_double_difference = time_sum(s5_recovery << 1, ~TIME_W'(s5_e2f), 1'b1);
       s5_arrival_difference = time_sum(s5_arrival_less_e2f, s5_recovery, 1'b0);
     end
   end

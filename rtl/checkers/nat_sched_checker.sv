@@ -152,6 +152,7 @@ module nat_sched_checker #(
   timestamp_t expect_group_time;
   logic uses_row;
   logic uses_group;
+  timestamp_t expect_full_term;
 
   assign stream_bypass = ram_write && ram_write_stream == stage_a_stream;
   assign group_bypass = group_write && group_write_index == stage_a_access_group;
@@ -170,6 +171,9 @@ module nat_sched_checker #(
   // Frames that run the update, and sweeps of configured streams, read B
   assign uses_row = stage_a_valid && (stage_a_update || (stage_a_sweep && stage_a_active));
   assign uses_group = stage_a_valid && (stage_a_update || stage_a_sweep);
+
+  // Sweeps test a full bucket against the largest accepted e2f
+  assign expect_full_term = stage_a_sweep ? TIME_W'(E2F_MAX) : TIME_W'(stage_a_e2f);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -318,7 +322,7 @@ module nat_sched_checker #(
   a_stage_a_sums :
   assert property (@(posedge clk) disable iff (!rst_n)
       uses_row |-> stage_a_start == expect_bucket + stage_a_recovery
-      && stage_a_full == expect_bucket + TIME_W'(stage_a_e2f)
+      && stage_a_full == expect_bucket + expect_full_term
       && stage_a_start_double == expect_bucket + stage_a_double_difference)
   else $error("nat_sched: a stage B sum differs from the sum of the expected bucket");
 

@@ -62,7 +62,8 @@ package nat_pkg;
     ERROR_ADDRESS = 8'd8,
     ERROR_STROBE = 8'd9,
     ERROR_GROUP_RANGE = 8'd10,
-    ERROR_QUEUE_RANGE = 8'd11
+    ERROR_QUEUE_RANGE = 8'd11,
+    ERROR_SWEEP_RANGE = 8'd12
   } error_code_e;
 
   // Register map (byte addresses)
@@ -95,6 +96,7 @@ package nat_pkg;
   localparam logic [31:0] ID_VALUE = 32'h4E41_5453;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [SWEEP_INTERVAL_W-1:0] SWEEP_INTERVAL_RESET = 20'd1024;
+  localparam logic [SWEEP_INTERVAL_W-1:0] SWEEP_INTERVAL_MIN = 20'd16;
 
   // Field positions
   localparam int unsigned CONTROL_GATE_ENABLE_BIT = 0;

@@ -1,8 +1,8 @@
 // Registers local time for every unit, counts its wraps and applies the clock
-// gating policy. The sweeper raises one token every sweep_interval cycles and
-// walks a cursor over every stream index, with group s mod NUM_GROUPS. A token
-// still waiting when the next one falls due turns urgent, and the due one
-// follows it at once.
+// gating policy. A sweep visit falls due every sweep_interval cycles, and we
+// count the visits not yet taken, up to three, while a cursor walks every
+// stream index with group s mod NUM_GROUPS. A visit turns urgent once the next
+// falls due behind it, and one queued behind an urgent visit is urgent at once.
 module nat_power #(
     parameter int unsigned NUM_STREAMS = nat_pkg::NUM_STREAMS,
     parameter int unsigned NUM_GROUPS = nat_pkg::NUM_GROUPS,
@@ -68,32 +68,35 @@ module nat_power #(
     else timer <= timer + 1'b1;
   end
 
-  // Token, urgency and one owed token
-  logic token_valid;
-  logic token_urgent;
-  logic token_owed;
+  // Pending visits and urgency
+  localparam int unsigned PENDING_W = 2;
+  localparam logic [PENDING_W-1:0] PENDING_MAX = '1;
+
+  logic [PENDING_W-1:0] pending;
+  logic [PENDING_W-1:0] pending_next;
+  logic urgent;
+  logic urgent_next;
   logic accept;
 
-  assign accept = token_valid && sweep.ready;
+  assign accept = sweep.valid && sweep.ready;
+
+  // A visit that falls due with three pending and none taken is lost
+  always_comb begin
+    pending_next = pending;
+    if (due && !accept && (pending != PENDING_MAX)) pending_next = pending + 1'b1;
+    else if (accept && !due) pending_next = pending - 1'b1;
+  end
+
+  assign urgent_next = (pending_next >= PENDING_W'(2))
+      || (urgent && (pending_next == PENDING_W'(1)) && !due);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      token_valid  <= 1'b0;
-      token_urgent <= 1'b0;
-      token_owed   <= 1'b0;
+      pending <= '0;
+      urgent  <= 1'b0;
     end else begin
-      if (due && token_valid && !accept) begin
-        token_urgent <= 1'b1;
-        token_owed   <= 1'b1;
-      end else if (due) begin
-        token_valid  <= 1'b1;
-        token_urgent <= token_owed;
-        token_owed   <= 1'b0;
-      end else if (accept) begin
-        token_valid  <= token_owed;
-        token_urgent <= token_owed;
-        token_owed   <= 1'b0;
-      end
+      pending <= pending_next;
+      urgent  <= urgent_next;
     end
   end
 
@@ -127,8 +130,8 @@ module nat_power #(
     end
   end
 
-  assign sweep.valid  = token_valid && rst_n;
-  assign sweep.urgent = token_urgent;
+  assign sweep.valid  = (pending != '0) && rst_n;
+  assign sweep.urgent = urgent;
   assign sweep.stream = cursor_stream;
   assign sweep.group  = cursor_group;
 

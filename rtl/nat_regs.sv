@@ -300,6 +300,7 @@ module nat_regs #(
 
   // Checks made in the setup cycle
   logic [COMMAND_STREAM_W-1:0] write_stream;
+  logic [SWEEP_INTERVAL_W-1:0] write_interval_value;
   stream_op_e write_op;
   error_code_e access_error;
   logic write_command;
@@ -308,6 +309,7 @@ module nat_regs #(
 
   assign start = (state == APB_IDLE) && psel;
   assign write_stream = pwdata[COMMAND_STREAM_W-1:0];
+  assign write_interval_value = pwdata[SWEEP_INTERVAL_W-1:0];
   assign write_op = stream_op_e'(pwdata[COMMAND_OP_LSB+:2]);
   assign write_command = pwrite && (paddr == REG_STREAM_COMMAND);
   assign write_qmap = pwrite && in_qmap;
@@ -320,6 +322,9 @@ module nat_regs #(
       access_error = ERROR_STROBE;
     end else if (pwrite && in_mrt && (pwdata[APB_DATA_W-1:MRT_W] != '0)) begin
       access_error = ERROR_MRT_RANGE;
+    end else if (pwrite && (paddr == REG_SWEEP_INTERVAL) && (write_interval_value != '0)
+        && (write_interval_value < SWEEP_INTERVAL_MIN)) begin
+      access_error = ERROR_SWEEP_RANGE;
     end else if (write_command) begin
       if (32'(write_stream) >= NUM_STREAMS) access_error = ERROR_STREAM_RANGE;
       else if (write_op == STREAM_OP_WRITE && stage_rate == '0) access_error = ERROR_RATE_ZERO;
@@ -461,7 +466,7 @@ module nat_regs #(
         gate_enable <= pwdata[CONTROL_GATE_ENABLE_BIT];
         gate_test   <= pwdata[CONTROL_GATE_TEST_BIT];
       end
-      if (write_interval) sweep_interval <= pwdata[SWEEP_INTERVAL_W-1:0];
+      if (write_interval) sweep_interval <= write_interval_value;
       if (write_status) status_code <= '0;
       else if (record_error) status_code <= STATUS_CODE_W'(respond_error);
     end

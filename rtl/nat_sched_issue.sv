@@ -151,16 +151,15 @@ module nat_sched_issue
       && !(stream_cmd.request_valid && stream_cmd.request_stream == head.stream)
       && !(sweep.valid && sweep.urgent && sweep.stream == head.stream);
 
-  assign sweep_go = sweep.valid && !sweep_stream_busy
-      && !(stream_cmd.request_valid && stream_cmd.request_stream == sweep.stream);
+  assign sweep_go = sweep.valid && !sweep_stream_busy;
 
-  // Commands first, then an urgent sweep, then frames, then a waiting sweep
+  // An urgent sweep first, then commands, then frames, then a waiting sweep
   always_comb begin
     pick_command = 1'b0;
     pick_sweep   = 1'b0;
     pick_frame   = 1'b0;
-    if (command_go) pick_command = 1'b1;
-    else if (sweep_go && sweep.urgent) pick_sweep = 1'b1;
+    if (sweep_go && sweep.urgent) pick_sweep = 1'b1;
+    else if (command_go) pick_command = 1'b1;
     else if (frame_go) pick_frame = 1'b1;
     else if (sweep_go) pick_sweep = 1'b1;
   end

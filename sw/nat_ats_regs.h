@@ -70,9 +70,10 @@
 /* STATUS: last error code, cleared by any write */
 #define NAT_STATUS_ERROR_MASK 0xFFu
 
-/* SWEEP_INTERVAL: cycles between sweep tokens, 0 stops the sweeper */
+/* SWEEP_INTERVAL: cycles between sweep tokens, 0 stops the sweeper, 1 to 15 are refused */
 #define NAT_SWEEP_INTERVAL_MASK 0xFFFFFu
 #define NAT_SWEEP_INTERVAL_RESET 1024u
+#define NAT_SWEEP_INTERVAL_MIN 16u
 
 /* STREAM_COMMAND */
 #define NAT_COMMAND_STREAM_MASK 0x3FFu
@@ -136,6 +137,7 @@
 #define NAT_ERROR_STROBE 9u
 #define NAT_ERROR_GROUP_RANGE 10u
 #define NAT_ERROR_QUEUE_RANGE 11u
+#define NAT_ERROR_SWEEP_RANGE 12u
 
 /* ns_per_bit = numerator / denominator ns, as 14.24 fixed point rounded up.
  * Returns 0, which the hardware refuses, for a zero denominator, a zero rate

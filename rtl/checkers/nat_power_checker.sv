@@ -4,8 +4,7 @@ module nat_power_checker #(
     parameter int unsigned NUM_GROUPS = nat_pkg::NUM_GROUPS,
     localparam int unsigned STREAM_W = nat_pkg::width_of(NUM_STREAMS),
     localparam int unsigned GROUP_W = nat_pkg::width_of(NUM_GROUPS),
-    // Below this interval a token can fall due while two are still waiting
-    localparam int unsigned MIN_CHECKED_INTERVAL = 8
+    localparam int unsigned PENDING_W = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +21,7 @@ module nat_power_checker #(
     input logic [STREAM_W-1:0] sweep_stream,
     input logic [GROUP_W-1:0] sweep_group,
     input logic due,
-    input logic token_owed
+    input logic [PENDING_W-1:0] pending
 );
 
   import nat_pkg::*;
@@ -101,11 +100,81 @@ module nat_power_checker #(
       sweep_urgent)
   else $error("nat_power: sweep token waited a whole interval without turning urgent");
 
-  // No token lost while the scheduler honours urgent tokens
+  // Visits taken
+  localparam logic [PENDING_W-1:0] PENDING_MAX = '1;
+
+  logic accept;
+  logic interval_checked;
+
+  assign accept = sweep_valid && sweep_ready;
+  assign interval_checked = sweep_interval >= SWEEP_INTERVAL_MIN;
+
+
+  // Due cycles of the pending visits
+  localparam int unsigned CYCLE_W = 32;
+  localparam int unsigned VISIT_DEPTH = 4;
+  localparam int unsigned VISIT_INDEX_W = $clog2(VISIT_DEPTH);
+  localparam int unsigned VISIT_COUNT_W = VISIT_INDEX_W + 1;
+  // A visit turns urgent one cycle after the next falls due, then waits at
+  // most nine cycles for its stream's last token to leave the pipeline and
+  // for an even cycle
+  localparam int unsigned VISIT_LATE_MAX = 10;
+
+  logic [CYCLE_W-1:0] cycle;
+  logic [VISIT_DEPTH-1:0][CYCLE_W-1:0] visit_due;
+  logic [VISIT_DEPTH-1:0] visit_stable;
+  logic [VISIT_INDEX_W-1:0] visit_head;
+  logic [VISIT_INDEX_W-1:0] visit_tail;
+  logic [VISIT_COUNT_W-1:0] visit_count;
+  logic visit_push;
+  logic visit_pop;
+  logic interval_steady;
+  logic [CYCLE_W-1:0] visit_delay;
+  logic [CYCLE_W-1:0] visit_delay_max;
+
+  // The power unit keeps at most three visits and drops a fourth, so the
+  // list does the same to stay in step after a loss has been reported.
+  assign visit_pop = accept && (visit_count != '0);
+  assign visit_push = due && !(visit_count == VISIT_COUNT_W'(PENDING_MAX) && !visit_pop);
+  assign visit_tail = visit_head + visit_count[VISIT_INDEX_W-1:0];
+  assign interval_steady = (sweep_interval == interval_past);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= '0;
+      visit_head <= '0;
+      visit_count <= '0;
+      visit_stable <= '0;
+    end else begin
+      cycle <= cycle + 1'b1;
+      visit_head <= visit_head + VISIT_INDEX_W'(visit_pop);
+      visit_count <= visit_count + VISIT_COUNT_W'(visit_push) - VISIT_COUNT_W'(visit_pop);
+      if (!interval_steady) visit_stable <= '0;
+      if (visit_push) visit_stable[visit_tail] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (visit_push) visit_due[visit_tail] <= cycle;
+  end
+
+  // The design's count against our own, and no visit lost
   assert property (@(posedge clk) disable iff (!rst_n)
-      due && sweep_interval >= SWEEP_INTERVAL_W'(MIN_CHECKED_INTERVAL) |->
-      !(token_owed && sweep_valid && !sweep_ready))
-  else $error("nat_power: sweep token lost, two were owed");
+      pending == visit_count[PENDING_W-1:0] && sweep_valid == (visit_count != '0))
+  else $error("nat_power: pending visits differ from the visits fallen due and not taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      interval_checked |-> !(due && visit_count == VISIT_COUNT_W'(PENDING_MAX) && !accept))
+  else $error("nat_power: sweep visit lost, three were pending");
+
+  // Visit delay bound
+  assign visit_delay = cycle - visit_due[visit_head];
+  assign visit_delay_max = CYCLE_W'(sweep_interval) + CYCLE_W'(VISIT_LATE_MAX);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      visit_pop && interval_checked && interval_steady && visit_stable[visit_head] |->
+      visit_delay <= visit_delay_max)
+  else $error("nat_power: sweep visit taken %0d cycles after falling due", $sampled(visit_delay));
 
 endmodule
 
@@ -128,5 +197,5 @@ bind nat_power nat_power_checker #(
     .sweep_stream(sweep.stream),
     .sweep_group(sweep.group),
     .due(due),
-    .token_owed(token_owed)
+    .pending(pending)
 );

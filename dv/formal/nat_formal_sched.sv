@@ -269,6 +269,11 @@ module nat_formal_sched
       && (stage_a.meta.update || (stage_a.meta.sweep && stage_a.meta.active));
   assign uses_group = u_sched.sa_valid && (stage_a.meta.update || stage_a.meta.sweep);
 
+  // A sweep tests the bucket against the largest accepted e2f
+  timestamp_t full_span;
+
+  assign full_span = stage_a.meta.sweep ? TIME_W'(E2F_MAX) : TIME_W'(stage_a.row.e2f);
+
   // Property 5: stage A works on the state left by every older token
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -282,7 +287,7 @@ module nat_formal_sched
                 == time_sum(expect_row.bucket, stage_a.recovery, 1'b0));
         assert ((u_sched.u_update.sa_hit ? u_sched.u_update.sa_full_forward
                  : u_sched.u_update.sa_full_read)
-                == time_sum(expect_row.bucket, TIME_W'(stage_a.row.e2f), 1'b0));
+                == time_sum(expect_row.bucket, full_span, 1'b0));
         assert ((u_sched.u_update.sa_hit ? u_sched.u_update.sa_start_double_forward
                  : u_sched.u_update.sa_start_double_read)
                 == time_sum(expect_row.bucket, stage_a.double_difference, 1'b0));

@@ -1199,6 +1199,11 @@ package nat_model_pkg;
         REG_CONTROL: control_value = wdata & 32'h3;
         REG_STATUS: last_error = ERROR_NONE;
         REG_SWEEP_INTERVAL: begin
+          if (wdata[SWEEP_INTERVAL_W-1:0] != 0 &&
+              wdata[SWEEP_INTERVAL_W-1:0] < SWEEP_INTERVAL_W'(SWEEP_INTERVAL_MIN)) begin
+            refuse(ERROR_SWEEP_RANGE, expect_slverr);
+            return;
+          end
           sweep_interval = wdata & 32'hF_FFFF;
           if (sweep_interval == 0 && !sweep_stopped) begin
             sweep_stopped = 1;

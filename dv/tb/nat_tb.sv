@@ -656,6 +656,22 @@ module nat_tb;
     else sweep_interval = cycles;
   endtask
 
+  // Sweep interval write that must be refused, leaving the register and the sweeper alone
+  task automatic expect_sweep_refused(bit [APB_DATA_W-1:0] value, string what);
+    bit [APB_DATA_W-1:0] previous;
+    bit [APB_DATA_W-1:0] after;
+    bit error;
+    apb_read(REG_SWEEP_INTERVAL, previous, error);
+    apb_write(REG_SWEEP_INTERVAL, value, error);
+    if (!error) tb_error($sformatf("%s: SWEEP_INTERVAL write of %h accepted", what, value));
+    apb_read(REG_SWEEP_INTERVAL, after, error);
+    if (after != previous)
+      tb_error(
+          $sformatf(
+          "%s: SWEEP_INTERVAL reads %h after the refused write, %h before", what, after, previous));
+    expect_status(ERROR_SWEEP_RANGE, what);
+  endtask
+
   // Counter read-back against the model
   task automatic check_stream_counters(int unsigned stream);
     bit [31:0] pass;
@@ -1317,7 +1333,7 @@ module nat_tb;
     drain(20 * US);
 
     // Idle across the wrap
-    set_sweep_interval(4);
+    set_sweep_interval(16);
     if ((now_ext >> TIME_W) == ((now_ext + 3 * SECOND) >> TIME_W))
       tb_error("wrap test does not cross the wrap");
     advance_time(3 * SECOND);

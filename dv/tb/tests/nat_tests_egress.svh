@@ -549,7 +549,7 @@ task automatic test_port_stall_3s();
   int index;
 
   egress_priority_on = 1'b1;
-  set_sweep_interval(4);
+  set_sweep_interval(16);
   for (int i = 0; i < FastStreams; i++) begin
     sched_set(600 + i, 1.0, 2 * 8 * 200, 60 + i);
     group_set(60 + i, 100000000);
@@ -623,7 +623,7 @@ task automatic test_stall_4s_requeue();
   longint unsigned stalls[3] = '{42 * SECOND / 10, 22 * SECOND / 10, 85 * SECOND / 10};
   int unsigned queue;
   queue = queue_of(Port, 2, 1);
-  set_sweep_interval(4);
+  set_sweep_interval(16);
   sched_set(700, 1.0, 2 * 8 * 100, 40);
   group_set(40, 1000000);
   qmap(Port, 2, 1, queue);
@@ -1433,7 +1433,7 @@ function automatic longint unsigned egress_budget(string name);
   case (name)
     "precision": return 1_500_000;
     "port_stall_3s": return 600_000;
-    "stall_4s_requeue": return 900_000;
+    "stall_4s_requeue": return 1_000_000;
     "priority_every_cycle": return 900_000;
     "shared_queues_hol": return 700_000;
     "power_10pct": return 700_000;

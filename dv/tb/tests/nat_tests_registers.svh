@@ -513,6 +513,8 @@ task automatic test_refusals();
   bit [31:0] mrt_values[6] = '{
       32'h1000_0000, 32'h2000_0000, 32'h4000_0000, 32'h8000_0000, 32'hFFFF_FFFF, 32'h1000_0001
   };
+  bit [31:0] sweep_values[6] = '{1, 2, 8, 15, 32'h0010_0001, 32'hFFF0_000F};
+  bit [31:0] sweep_accepted[5] = '{0, 32'h0010_0000, 17, 32'hFFFF_FFFF, 32'h0000_0400};
 
   // Allocation rule: one key per queue, so no two ingress ports and no two classes share one
   keys = '{key_of(3, 5, 1), key_of(3, 4, 1), key_of(3, 5, 0), key_of(4, 5, 1), key_of(3, 6, 1)};
@@ -615,6 +617,36 @@ task automatic test_refusals();
   qmap(4, 5, 1, 57, 1'b0);
   expect_status(ERROR_QMAP_PORT, "newest refusal");
   expect_status(ERROR_NONE, "status after the clear");
+
+  // Sweep interval below the minimum, after the address and strobe rules. Bits 19:0 decide,
+  // so reserved bits neither cause nor hide a refusal.
+  set_sweep_interval(100);
+  foreach (sweep_values[i]) begin
+    apb_write(REG_SWEEP_INTERVAL, sweep_values[i], error);
+    if (!error) tb_error($sformatf("sweep interval %h accepted", sweep_values[i]));
+    expect_status(ERROR_SWEEP_RANGE, $sformatf("sweep interval %h", sweep_values[i]));
+    expect_read(REG_SWEEP_INTERVAL, 100, $sformatf("interval after %h was refused",
+                                                   sweep_values[i]));
+  end
+  expect_refused_write(REG_SWEEP_INTERVAL, 32'd5, 4'b0111, ERROR_STROBE,
+                       "short interval with a partial strobe");
+  expect_refused_write(REG_SWEEP_INTERVAL + 12'd1, 32'd5, 4'b1111, ERROR_ADDRESS,
+                       "short interval at an unaligned address");
+  expect_read(REG_SWEEP_INTERVAL, 100, "interval after the address and strobe refusals");
+  apb_write(REG_SWEEP_INTERVAL, 32'd15, error);
+  apb_write(REG_SWEEP_INTERVAL, SWEEP_INTERVAL_MIN, error);
+  if (error) tb_error("sweep interval at the minimum refused");
+  expect_read(REG_SWEEP_INTERVAL, SWEEP_INTERVAL_MIN, "interval at the minimum");
+  expect_read(REG_STATUS, 32'(ERROR_SWEEP_RANGE), "status kept through an accepted interval");
+  expect_status(ERROR_SWEEP_RANGE, "short interval before an accepted one");
+  foreach (sweep_accepted[i]) begin
+    apb_write(REG_SWEEP_INTERVAL, sweep_accepted[i], error);
+    if (error) tb_error($sformatf("sweep interval %h refused", sweep_accepted[i]));
+    expect_read(REG_SWEEP_INTERVAL, sweep_accepted[i] & 32'h000F_FFFF,
+                $sformatf("interval after %h", sweep_accepted[i]));
+  end
+  expect_status(ERROR_NONE, "accepted sweep intervals");
+  set_sweep_interval(64);
 
   // Range refusals, reachable only below the release size
   small_model = new(SMALL_PORTS, SMALL_QUEUES_PER_PORT, SMALL_STREAMS, SMALL_GROUPS,

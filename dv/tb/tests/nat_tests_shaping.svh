@@ -448,7 +448,7 @@ task automatic test_group_clamp_unconfigured();
   end
 
   // Idle for 3 s. The sweeper reaches group 57 only with streams 57, 185 and so on, all unconfigured.
-  set_sweep_interval(4);
+  set_sweep_interval(16);
   advance_time(3 * SECOND);
   set_sweep_interval(64);
 
@@ -889,9 +889,9 @@ task automatic test_unconfigured_read_random_ram();
     shaping_expect_unconfigured_read(samples[i], "READ of an old row after reset");
 
   // Full sweeps over the old rows, then a first WRITE must start with a full bucket
-  set_sweep_interval(4);
+  set_sweep_interval(16);
   advance_time(50 * MS);
-  wait_cycles(3 * 4 * NUM_STREAMS);
+  wait_cycles(3 * 16 * NUM_STREAMS);
   foreach (samples[i])
     shaping_expect_unconfigured_read(samples[i], "READ of an old row after sweeps");
   sched_set(samples[4], 8.0, 8 * 1000, 3);
@@ -993,6 +993,293 @@ task automatic test_sweep_idle_ram();
   for (int unsigned group = 0; group < NUM_GROUPS; group++) check_stream_counters(group);
 endtask
 
+// One class 1 stream on a 10 Gb/s port, for the sweep interval tests below. A rate of 1 LSB
+// of ns_per_bit and the largest burst make every frame of it eligible on arrival.
+localparam int unsigned SWEEP_STREAM = 77;
+localparam int unsigned SWEEP_GROUP = 12;
+localparam int unsigned SWEEP_EGRESS = 0;
+localparam int unsigned SWEEP_INGRESS = 1;
+localparam int unsigned SWEEP_FRAMES = 12;
+localparam int unsigned SWEEP_TAKE_LIMIT = 24;
+localparam int unsigned SWEEP_OFFER_LIMIT = 40;
+localparam int unsigned SWEEP_WARMUP = 400;
+localparam int unsigned SWEEP_WINDOW = 4000;
+localparam real SWEEP_SHARE_TARGET = 80.0;
+
+task automatic sweep_expect_interval(bit [31:0] expected, string what);
+  bit [31:0] data;
+  bit error;
+  apb_read(REG_SWEEP_INTERVAL, data, error);
+  if (error || data != expected)
+    tb_error($sformatf("%s: SWEEP_INTERVAL reads %h, expected %h", what, data, expected));
+endtask
+
+// Relay kept full with frames of the stream for the window, then every frame offered once.
+// The pipeline takes one token every two cycles, and at interval n a sweep takes one slot
+// in n / 2 of them.
+task automatic sweep_saturate(int unsigned interval);
+  int unsigned first_offer;
+  int unsigned sent[bit [BUFFER_W-1:0]];
+  int unsigned missing;
+  int unsigned repeated;
+  bit [BUFFER_W-1:0] buffer;
+  real share;
+  real expected;
+
+  set_sweep_interval(interval);
+  sweep_expect_interval(interval, $sformatf("interval %0d", interval));
+  first_offer = offers.size();
+  measure_cycles = 0;
+  measure_ready_low = 0;
+  measure_ingress = 0;
+  measure_offers = 0;
+  for (int unsigned c = 0; c < SWEEP_WARMUP + SWEEP_WINDOW; c++) begin
+    @(negedge clk);
+    if (c == SWEEP_WARMUP) measuring = 1'b1;
+    while (relay.pending.size() < 4) begin
+      buffer = new_buffer();
+      sent[buffer] = 0;
+      send(buffer, 64, SWEEP_STREAM, SWEEP_INGRESS, SWEEP_EGRESS, 1'b1, now_ext);
+    end
+  end
+  @(negedge clk);
+  measuring = 1'b0;
+  drain(0);
+
+  share = 100.0 * real'(measure_ingress) / (real'(measure_cycles) / 2.0);
+  expected = 100.0 * (1.0 - 2.0 / real'(interval));
+  $display("METRIC sweep_interval_%0d_frame_share %0.2f %% target >= %0.0f", interval, share,
+           SWEEP_SHARE_TARGET);
+  $display("INFO interval %0d: %0d frames taken in %0d cycles, %0.2f %% of one every two cycles",
+           interval, measure_ingress, measure_cycles, share);
+  $display("INFO interval %0d: sweeps alone would leave %0.2f %%, ingress ready low on %0d cycles",
+           interval, expected, measure_ready_low);
+  if (share < SWEEP_SHARE_TARGET)
+    tb_error($sformatf(
+             "interval %0d: frames took %0.2f %% of the pipeline slots, below %0.0f %%",
+             interval,
+             share,
+             SWEEP_SHARE_TARGET
+             ));
+
+  for (int i = first_offer; i < offers.size(); i++)
+    if (offers[i].stream == SWEEP_STREAM && offers[i].port == SWEEP_EGRESS && sent.exists(
+            offers[i].buffer
+        ))
+      sent[offers[i].buffer]++;
+  missing  = 0;
+  repeated = 0;
+  foreach (sent[b]) begin
+    if (sent[b] == 0) missing++;
+    if (sent[b] > 1) repeated++;
+    if (count_releases(b) != 0)
+      tb_error($sformatf("interval %0d: buffer %0d released", interval, b));
+  end
+  if (missing != 0 || repeated != 0)
+    tb_error($sformatf(
+             "interval %0d: of %0d frames %0d not offered and %0d offered twice",
+             interval,
+             sent.size(),
+             missing,
+             repeated
+             ));
+endtask
+
+// Intervals below the minimum are refused, and frames flow at line rate at every accepted one
+task automatic test_sweep_short_interval();
+  bit [31:0] short_values[3] = '{1, 2, 15};
+  bit [BUFFER_W-1:0] buffers[SWEEP_FRAMES];
+  longint unsigned taken_cycle[SWEEP_FRAMES];
+  longint unsigned latency;
+  longint unsigned worst;
+  longint unsigned start;
+  longint unsigned previous_offer;
+  bit taken;
+  bit error;
+  bit failed;
+  int index;
+
+  qmap(SWEEP_EGRESS, SWEEP_INGRESS, 1'b1, queue_of(SWEEP_EGRESS, SWEEP_INGRESS, 1'b1));
+  apb_write(REG_GROUP_MRT_BASE + 12'(4 * SWEEP_GROUP), 32'h0FFF_FFFF, error);
+  if (error) tb_error("largest mrt refused");
+  apb_write(REG_STREAM_RATE_LO, 32'd1, error);
+  apb_write(REG_STREAM_RATE_HI, 32'd0, error);
+  apb_write(REG_STREAM_BURST, 32'h00FF_FFFF, error);
+  apb_write(REG_STREAM_CONFIG, (32'd1 << CONFIG_ENABLE_BIT) | SWEEP_GROUP, error);
+  apb_write(REG_STREAM_COMMAND, (32'(STREAM_OP_WRITE) << COMMAND_OP_LSB) | SWEEP_STREAM, error);
+  if (error) tb_error("stream WRITE refused");
+
+  // Refused below the minimum, whatever the register held
+  foreach (short_values[i])
+    expect_sweep_refused(short_values[i], $sformatf("interval %0d after reset", short_values[i]));
+  sweep_expect_interval(32'(SWEEP_INTERVAL_RESET), "after the refused writes");
+  set_sweep_interval(0);
+  sweep_expect_interval(0, "sweeper stopped");
+  expect_sweep_refused(1, "interval 1 with the sweeper stopped");
+  set_sweep_interval(SWEEP_INTERVAL_MIN);
+  sweep_expect_interval(SWEEP_INTERVAL_MIN, "lowest interval");
+  expect_sweep_refused(1, "interval 1 at the lowest interval");
+
+  // Each descriptor as soon as the one before is taken, stamped with the local time of the
+  // cycle in which the relay presents it
+  set_ports_unlimited(1'b1);
+  failed = 1'b0;
+  for (int k = 0; k < SWEEP_FRAMES && !failed; k++) begin
+    to_negedge();
+    buffers[k] = new_buffer();
+    send(buffers[k], 64, SWEEP_STREAM, SWEEP_INGRESS, SWEEP_EGRESS, 1'b1, now_ext + TIME_STEP);
+    taken = 1'b0;
+    for (int unsigned waited = 0; waited < SWEEP_TAKE_LIMIT && !taken; waited++) begin
+      @(posedge clk);
+      if (in_valid && in_ready && in_buffer == buffers[k]) begin
+        taken = 1'b1;
+        taken_cycle[k] = cycle;
+        if (in_arrival_time != local_time)
+          tb_error($sformatf("frame %0d arrival %h, local time %h", k, in_arrival_time, local_time
+                   ));
+      end
+    end
+    if (!taken) begin
+      tb_error(
+          $sformatf(
+          "frame %0d not taken within %0d cycles after the refused interval 1", k, SWEEP_TAKE_LIMIT
+          ));
+      failed = 1'b1;
+    end
+  end
+
+  // Written again, so that an interval of 1 taken by mistake does not stall the rest
+  if (failed) set_sweep_interval(SWEEP_INTERVAL_MIN);
+  // One queue hands out a head only after the one ahead of it is taken, so each frame is
+  // timed from its own transfer or the offer of the frame ahead, whichever is later
+  if (!failed) begin
+    wait_cycles(SWEEP_FRAMES * SWEEP_OFFER_LIMIT);
+    worst = 0;
+    previous_offer = 0;
+    for (int k = 0; k < SWEEP_FRAMES; k++) begin
+      index = find_offer(buffers[k], SWEEP_EGRESS);
+      if (index < 0) begin
+        tb_error($sformatf("frame %0d not offered", k));
+        break;
+      end
+      start = (previous_offer > taken_cycle[k]) ? previous_offer : taken_cycle[k];
+      latency = offers[index].cycle - start;
+      previous_offer = offers[index].cycle;
+      if (latency > worst) worst = latency;
+      if (latency > SWEEP_OFFER_LIMIT)
+        tb_error($sformatf(
+                 "frame %0d offered %0d cycles after its transfer or the offer ahead", k, latency));
+    end
+    $display("INFO %0d frames at interval %0d: offered at most %0d cycles after the later of %s",
+             SWEEP_FRAMES, SWEEP_INTERVAL_MIN, worst, "their transfer and the offer ahead");
+    $display("INFO first frame taken in cycle %0d, last offered in cycle %0d", taken_cycle[0],
+             previous_offer);
+  end
+  drain(0);
+
+  // Saturated relay at the lowest interval, the reset interval and one odd interval
+  sweep_saturate(SWEEP_INTERVAL_MIN);
+  sweep_saturate(SWEEP_INTERVAL_RESET);
+  sweep_saturate(SWEEP_INTERVAL_MIN + 1);
+  set_ports_unlimited(1'b0);
+  check_stream_counters(SWEEP_STREAM);
+  check_global_counters();
+endtask
+
+// After a long idle time a rewrite raising e2f to 2^45 finds the bucket full, as it would be
+// with no sweeper. The sweeper clamps B against the largest e2f, not the stream's own.
+task automatic test_sweep_e2f_raise();
+  localparam int unsigned Stream = 78;
+  localparam int unsigned Group = 13;
+  localparam int unsigned Egress = 1;
+  localparam int unsigned Ingress = 2;
+  localparam int unsigned Frames = 40;
+  localparam int unsigned Length = 1500;
+  bit [BUFFER_W-1:0] first;
+  bit [BUFFER_W-1:0] buffers[Frames];
+  longint unsigned arrival;
+  longint unsigned held;
+  longint unsigned expected;
+  bit [31:0] pass;
+  bit [31:0] discard;
+  bit [31:0] config_value;
+  bit [47:0] bucket;
+
+  set_ports_unlimited(1'b1);
+  qmap(Egress, Ingress, 1'b1, queue_of(Egress, Ingress, 1'b1));
+  group_set(Group, 268435455);
+  shaping_spec_group_set(Group, 268435455);
+
+  // 1 ns per bit and a burst of one 64-byte frame, so e2f is 2^25 LSB
+  sched_set(Stream, 1.0, 512, Group);
+  shaping_spec_configure(Stream, 1.0, 512, Group);
+  if (model.streams[Stream].ns_per_bit != 64'd1 << 24 || model.streams[Stream].e2f != 64'd1 << 25)
+    tb_error($sformatf(
+             "first WRITE gives ns_per_bit %0d and e2f %0d",
+             model.streams[Stream].ns_per_bit,
+             model.streams[Stream].e2f
+             ));
+  first   = new_buffer();
+  arrival = now_ext - US;
+  send(first, 64, Stream, Ingress, Egress, 1'b1, arrival);
+  drain(0);
+  if (!shaping_spec_frame(Stream, 64, arrival, expected)) tb_error("reference discards");
+  shaping_expect_offer("frame before the idle time", first, Egress, expected);
+
+  // One second idle at the lowest interval. Local time is then held for a whole sweep round,
+  // so the stream's last visit sees the held time and not a time early in the fast-forward.
+  set_sweep_interval(SWEEP_INTERVAL_MIN);
+  advance_time(SECOND);
+  freeze_time(1'b1);
+  held = now_ext;
+  wait_cycles(NUM_STREAMS * SWEEP_INTERVAL_MIN + 4 * SWEEP_INTERVAL_MIN + 64);
+
+  // The bucket is full at held - 2^40, so that visit left B exactly 2^45 before it
+  stream_read(Stream, pass, discard, config_value, bucket);
+  if (bucket != TIME_W'(held - (64'd1 << 40) - (64'd1 << 45)))
+    tb_error($sformatf(
+             "bucket %h after the idle time, the sweep should leave %h",
+             bucket,
+             TIME_W'(held - (64'd1 << 40) - (64'd1 << 45))
+             ));
+
+  // 64 ns per bit and a burst of 2^23 bits
+  sched_set(Stream, 64.0, 1 << 23, Group);
+  shaping_spec_configure(Stream, 64.0, 1 << 23, Group);
+  if (model.streams[Stream].e2f != 64'd1 << 45)
+    tb_error($sformatf("rewrite gives e2f %0d, expected 2^45", model.streams[Stream].e2f));
+
+  // Forty frames at the held local time, 768 us of recovery each against 537 ms of burst
+  for (int k = 0; k < Frames; k++) begin
+    buffers[k] = new_buffer();
+    send(buffers[k], Length, Stream, Ingress, Egress, 1'b1, held);
+    if (!shaping_spec_frame(Stream, Length, held, expected) || expected != held)
+      tb_error($sformatf("reference: frame %0d not eligible on arrival", k));
+  end
+  relay.wait_idle();
+  wait_cycles(100);
+  stream_read(Stream, pass, discard, config_value, bucket);
+  if (bucket != TIME_W'(model.streams[Stream].bucket))
+    tb_error($sformatf(
+             "bucket %h after the frames, model %h", bucket, TIME_W'(model.streams[Stream].bucket)
+             ));
+  if (bucket != TIME_W'(shaping_spec_bucket[Stream]))
+    tb_error(
+        $sformatf(
+        "bucket %h after the frames, reference %h", bucket, TIME_W'(shaping_spec_bucket[Stream])));
+  if (pass != 1 + Frames || discard != 0)
+    tb_error($sformatf("pass %0d discard %0d, expected %0d and 0", pass, discard, 1 + Frames));
+  freeze_time(1'b0);
+
+  // Frames eligible after the held time only leave once local time runs on
+  drain(10 * US);
+  for (int k = 0; k < Frames; k++)
+    shaping_expect_offer($sformatf("frame %0d after the rewrite", k), buffers[k], Egress, held);
+  set_ports_unlimited(1'b0);
+  check_stream_counters(Stream);
+  check_global_counters();
+endtask
+
 task automatic run_shaping_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1007,6 +1294,8 @@ task automatic run_shaping_test(string name, output bit found);
     "unconfigured_read_random_ram": fork test_unconfigured_read_random_ram(); join
     "burst_after_idle": fork test_burst_after_idle(); join
     "sweep_idle_ram": fork test_sweep_idle_ram(); join
+    "sweep_short_interval": fork test_sweep_short_interval(); join
+    "sweep_e2f_raise": fork test_sweep_e2f_raise(); join
     default: found = 1'b0;
   endcase
 endtask

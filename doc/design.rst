@@ -157,10 +157,11 @@ The ingress FIFO holds eight descriptors, enough to keep ``in_ready`` high
 through the bursts that eight ports at line rate produce. The scheduler takes a
 token every second cycle, because the stream RAM is single-ported and each token
 reads and later writes its row. A token is a frame, a stream command from the
-registers or a sweep. A command goes first, but only once no older token of its
-stream is still in flight, and younger tokens of that stream then wait for its
-write-back. An urgent sweep comes next, then frames, then a sweep that is not
-yet urgent. Commands and sweeps are rare, so this costs nothing measurable.
+registers or a sweep. An urgent sweep goes first, then a command, then frames,
+then a sweep that is not yet urgent. Commands and sweeps run alone on their
+stream, so they need no forwarding. Each waits until no older token of its
+stream is still in flight, and younger tokens of that stream wait for its
+write-back. Commands and sweeps are rare, so this costs nothing measurable.
 
 The configured and enable flags of every stream are kept in flops (two bits per
 stream) next to the RAM. Stage S0 can then reject a frame of an unconfigured or
@@ -711,17 +712,35 @@ index. The token for index ``s`` also carries group ``s mod NUM_GROUPS``.
 
 The group part runs for every index and moves a valid ``G`` up to at least
 ``now - 2^40``. The stream part runs only for a configured stream. It is a frame
-update with zero length, arrival ``now - 2^40`` and the group left out, so a full
-bucket is replaced by the equivalent full bucket at ``now - 2^40`` and anything
-else is left alone. Neither part changes the outcome of a later frame, because a
-later frame cannot arrive before ``now - 2^40``.
+update with zero length, arrival ``a_s = now - 2^40`` and the group left out, in
+which the largest ``e2f`` the block accepts, 2^45, stands in for the row's own.
+A bucket that is full at ``a_s`` even for that ``e2f`` moves to
+``a_s - 2^45``, and any other bucket is left alone. A later frame cannot arrive
+before ``a_s``, and a later WRITE cannot raise ``e2f`` past 2^45, so the moved
+bucket is still full for every frame that either bucket would have found full.
+With the row's own ``e2f`` in the test, a WRITE that later raised ``e2f`` would
+find a partly full bucket where the unswept one was full.
 
-The interval timer runs freely. A token that has waited a whole interval becomes
-urgent and takes the next free slot, and the token that fell due meanwhile
-follows it, so a full pass takes ``NUM_STREAMS * sweep_interval`` cycles. At the
-reset interval of 1,024 that is 2.2 ms, and local time may advance by 2^45 LSB
-(0.54 s) per pass, so real time is far inside the limit. Testbenches that
-fast-forward time shorten the interval.
+The interval timer runs freely and counts the visits that have fallen due and
+not yet entered the pipeline, up to three. A visit waits for a free slot until
+the next one falls due behind it. It is then urgent, and so is every visit
+that follows it while the count stays above zero. An urgent visit holds the
+frames of its own stream at S0 and takes the next even cycle on which no older
+token of its stream is in flight, ahead of commands and frames. The last such
+token leaves W at most eight cycles later, so an urgent visit enters within
+nine cycles, and every visit enters at most ``sweep_interval + 10`` cycles after
+it falls due. ``REG_SWEEP_INTERVAL`` refuses intervals from 1 to 15, which keeps
+that bound below two intervals, so at most two visits are ever counted, and
+holds sweeps to one slot in eight. Frames need about one slot in six at line
+rate. At an interval of 1 or 2 the urgent sweeps would take every slot.
+
+A full pass takes ``NUM_STREAMS * sweep_interval`` cycles, plus the lateness of
+one visit. At the reset interval of 1,024 that is 2.2 ms, and local time may
+advance by 2^45 LSB (0.54 s) per pass, so real time is far inside the limit.
+After a visit ``B`` is at most ``2^40 + 2^45`` behind local time, and the next
+visit of the same index comes less than two passes later, so ``B`` never falls
+``2^40 + 2^45 + 2^46`` behind, inside the modular window of 2^47. Testbenches
+that fast-forward time shorten the interval.
 
 
 Power control

@@ -551,7 +551,8 @@ Only the exact value of ``now`` in a first WRITE depends on timing. It changes n
 frame result except one corner: a frame with ``8 * length == burst`` whose ``L``
 exceeds ``e2f`` by one LSB and whose arrival time is exactly ``now - 2^40`` of
 that WRITE is eligible one LSB later than with a bucket that is full forever. The
-same corner exists for a sweep (see below). Tests that run frames at the lower
+same corner exists for a sweep of a stream whose ``e2f`` is exactly 2^45 (see
+below). Tests that run frames at the lower
 edge of the arrival window use burst-long frames only with an exact product or
 with the sweeper stopped.
 
@@ -561,21 +562,27 @@ Sweeper
 
 An idle stream's ``B`` and an idle group's ``G`` fall behind local time and would
 become ambiguous after 2^47 LSB. The sweeper keeps them close. Every
-``sweep_interval`` cycles (``REG_SWEEP_INTERVAL``, 1,024 after reset, 0 stops
-the sweeper) it visits the next stream index ``s``, running over 0 to
-``NUM_STREAMS - 1`` and wrapping, together with group ``s mod NUM_GROUPS``. With
-``a_s = now - 2^40``:
+``sweep_interval`` cycles (``REG_SWEEP_INTERVAL``, 1,024 after reset, 16 or
+more, 0 stops the sweeper) a visit falls due for the next stream index ``s``,
+running over 0 to ``NUM_STREAMS - 1`` and wrapping, together with group
+``s mod NUM_GROUPS``. With ``a_s = now - 2^40``:
 
 * The group part runs on every visit, even for a stream that is not configured.
   A valid group gets ``G = max(G, a_s)``. An invalid group stays invalid.
 * The stream part runs only for a configured stream, enabled or not. It is the
-  frame update with length zero, arrival ``a_s``, the group left out of the
-  maximum and no check, counting or queueing. Its effect is
-  ``B = a_s - e2f`` when ``B + e2f`` is at or before ``a_s`` (the bucket is full
-  at ``a_s``), and no change otherwise.
+  frame update with length zero, arrival ``a_s``, the largest accepted ``e2f``
+  (2^45) in place of the stream's own, the group left out of the maximum and no
+  check, counting or queueing. Its effect is ``B = a_s - 2^45`` when
+  ``B + 2^45`` is at or before ``a_s`` (the bucket is full at ``a_s`` for every
+  ``e2f`` a WRITE can set), and no change otherwise. The row's ``e2f`` is kept.
 
-A sweep gives way to frames, but once it has waited a whole interval it takes the
-next free pipeline slot.
+A visit gives way to frames until the next visit falls due behind it. It is
+then urgent, and so is each visit that follows it. An urgent visit enters the
+pipeline ahead of stream commands and frames as soon as no older token of its
+stream is in the pipeline, and frames of its stream wait until it has entered.
+Every visit enters at most ``sweep_interval + 10`` cycles after it falls due,
+whatever commands and frames do, and no visit is lost. Sweeps take at most one
+pipeline slot in eight, so frames keep line rate at every accepted interval.
 
 Guarantee. If local time advances by at most 2^45 LSB (0.537 s) during every
 ``NUM_STREAMS * sweep_interval`` cycles, every frame is scheduled as it would be
@@ -814,6 +821,9 @@ Successful accesses leave ``REG_STATUS`` alone. Any accepted write to
    * - 11
      - ``ERROR_QUEUE_RANGE``
      - qmap write with queue ``NUM_QUEUES`` or more
+   * - 12
+     - ``ERROR_SWEEP_RANGE``
+     - ``REG_SWEEP_INTERVAL`` write of 1 to 15
 
 Register map
 ------------
@@ -853,7 +863,7 @@ Access RO is read-only, RW read-write. Reset values are for the release size.
      - ``REG_SWEEP_INTERVAL``
      - RW
      - 0x0_0400
-     - [19:0] cycles between sweeps, 0 stops the sweeper
+     - [19:0] cycles between sweeps, 0 stops the sweeper, 1 to 15 refused
    * - 0x014
      - ``REG_POOL_FREE``
      - RO
@@ -965,6 +975,10 @@ Control and status
 ``gate_test`` holds every gate open for test. Clock gates stay open while
 ``gate_enable`` is 0 or ``gate_test`` is 1. Neither bit changes any result at the
 ports, so tests may set them at random.
+
+A write of 1 to 15 to ``REG_SWEEP_INTERVAL`` (bits 19 to 0) is refused with
+``ERROR_SWEEP_RANGE`` and leaves the interval as it was, because sweeps at such
+intervals would take the pipeline slots that frames need (see Sweeper).
 
 Stream registers
 ----------------

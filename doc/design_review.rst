@@ -264,3 +264,93 @@ The one fault was in the checks, not in the RTL.
        sum with the sum of the expected bucket.
      - proof ``sched_forwarding``, ``back_to_back``, unit tests of
        ``test_list_unit.txt``
+
+Sweeper share and the sweep's bucket test
+=========================================
+
+Three faults of the sweeper were found in the released design by working cases
+at its ports (SW-1 to SW-3). Their mend changed the sweeper's share of the
+pipeline, the token order and the sweep's bucket test, so the change was
+reviewed before it was built by a reviewer with no part in it. The reviewer
+worked urgent sweeps and commands of one stream in every order, interval
+rewrites with visits owed, resets, a saturated relay, sweeps behind frames of
+the same stream and the ``e2f`` rewrites through it, recomputed the bounds from
+the stage counts and ran a cycle model of the token choice. The bounds held.
+The findings SW-4 to SW-7 were in the checks, the tests and two details of the
+power unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SW-1
+     - ``REG_SWEEP_INTERVAL`` = 1 with the relay sending frames of one stream
+       back to back. An urgent sweep fell due every cycle and went ahead of
+       every frame, so after eight descriptors ``in_ready`` stayed low and no
+       offer or release appeared.
+     - high
+     - Intervals from 1 to 15 are refused with ``ERROR_SWEEP_RANGE``. At 16 or
+       more, sweeps take at most one slot in eight.
+     - ``sweep_short_interval``, ``refusals``
+   * - SW-2
+     - Interval 8 at 1 port x 4 queues, four or more frames of one stream
+       waiting at the relay. An urgent sweep held by a busy stream and a
+       command waited longer than an interval, and the power unit, which owed
+       at most one visit, dropped the third. A due, an accept and an owed visit
+       in one cycle also merged two visits into one.
+     - high
+     - The power unit counts up to three visits owed, and an urgent visit goes
+       ahead of commands and no longer waits for a command request of its
+       stream. A visit enters at most ``sweep_interval + 10`` cycles after it
+       falls due, so at most two are owed. The checker keeps its own count of
+       visits owed and asserts both bounds at every accepted interval.
+     - power checker in every test, ``sweep_short_interval`` at intervals 16,
+       17 and 1,024 with the relay saturated
+   * - SW-3
+     - A stream idle for 1 s at interval 4 (``e2f`` 2^25 LSB), then a WRITE
+       raising ``e2f`` to 2^45 and forty 1,500-byte frames at one local time.
+       The sweeps had left ``B = a_s - e2f``, so the bucket held about 2^40 LSB
+       of tokens, and the later frames were eligible after their arrival,
+       where with no sweeper all forty are eligible on arrival.
+     - medium
+     - A sweep tests the bucket against 2^45 instead of the row's ``e2f`` and
+       moves only a bucket that is full for it, to ``a_s - 2^45``.
+     - ``sweep_e2f_raise``, ``sched_wrap``, ``sched_random``, proof
+       ``sched_forwarding``
+   * - SW-4
+     - The checker's ``a_stage_a_sums``, property 5 of the forwarding proof,
+       the unit bench's reference and the Sweeper section still took the
+       row's ``e2f`` for a sweep. With only the RTL changed, ``sched_wrap``
+       and ``sched_random`` failed on all six seeds.
+     - medium
+     - All four take 2^45 for a sweep.
+     - ``sched_wrap``, ``sched_random``, proof ``sched_forwarding``
+   * - SW-5
+     - ``group_clamp_unconfigured``, ``unconfigured_read_random_ram``,
+       ``port_stall_3s`` and ``stall_4s_requeue`` fast-forwarded at interval
+       4, which is now refused. At 16 the 4 s stall needs about 910,000
+       cycles against its budget of 900,000, and the wait for three full
+       sweeps in ``unconfigured_read_random_ram`` covered less than one.
+     - medium
+     - The tests use 16, the stall's budget is 1,000,000 cycles and the wait
+       scales with the interval.
+     - the four tests
+   * - SW-6
+     - The proof harnesses drive ``sweep_interval`` freely. At 4 with frames
+       in every slot a 2-bit count of visits owed reached 4 in cycle 15 and
+       wrapped to 0, dropping four visits at once.
+     - low
+     - The count saturates at three. Below 16 a visit can still be lost,
+       which the register prevents.
+     - none in simulation, since the register refuses such intervals
+   * - SW-7
+     - The proposed ``sweep.valid = pending != 0`` dropped the reset gate, so
+       a visit owed when reset falls was still valid in the first reset cycle.
+     - low
+     - ``sweep.valid`` keeps ``rst_n``.
+     - power checker (no sweep token in reset), ``reset_traffic``

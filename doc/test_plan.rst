@@ -153,6 +153,16 @@ Time
        which writes a zero interval
      - ``cover_sweep_stopped``, and the sweep lines of the scheduler in the
        line coverage
+   * - Sweep intervals below 16 refused, frames at line rate and no visit lost
+       or late at the lowest accepted interval with the relay saturated by one
+       stream (SW-1, SW-2)
+     - ``sweep_short_interval``, ``refusals``, and the power checker in every
+       test
+     - ``refusals.code_point.sweep_range``, measured targets
+       ``sweep_interval_*_frame_share``
+   * - A WRITE raising ``e2f`` to 2^45 after a second of sweeps (SW-3)
+     - ``sweep_e2f_raise``
+     - the sweep lines of the scheduler in the line coverage
    * - Nothing offered before local time reaches the eligibility time, and the
        6-cycle release bound (DR-2, DR-9)
      - ``precision``, ``dr2_backlog``, ``heads_together``

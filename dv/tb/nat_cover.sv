@@ -588,6 +588,7 @@ module nat_cover
       bins not_configured = {ERROR_NOT_CONFIGURED};
       bins address = {ERROR_ADDRESS};
       bins strobe = {ERROR_STROBE};
+      bins sweep_range = {ERROR_SWEEP_RANGE};
     }
   endgroup
 

@@ -100,8 +100,8 @@ tests alone with `make lint_frer`, `make elab_frer`, `make test_frer`,
 
 Every figure below names the make target that produced it. The simulation
 figures were measured on the RTL of release 1.0 and are measured again by every
-run of `make test`. Synthesis and layout were run again after the scheduler's
-stage A change. The machine had 8 cores and was shared with other jobs during
+run of `make test`. Synthesis and layout were run again after the sweeper
+change, with `rst_n` timed as a data input. The machine had 8 cores and was shared with other jobs during
 most runs.
 
 | Figure | Target | Measured | Make target |
@@ -115,11 +115,11 @@ most runs.
 | Flop-cycles with the bank enable active, 10 % load on 200 streams | at most 12 % | 2.62 % | `make test TEST=power_10pct` |
 | SRAM select, busiest RAM, same load | at most 5 % of cycles | 1.85 % (group RAM), 1.65 % (stream RAM) | `make test TEST=power_10pct` |
 | Eligibility times bit-exact with the model, (b, r) curve of every stream | no mismatch, no excess | none in any test, 113 of 113 runs pass | `make test` |
-| Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +6.0 ps layout estimate, +44.7 ps plain timing of unbuffered nets | `make synth` |
-| Area and size, full size | | 66,442 um2 (macros 35,878), 223,904 cells, 36,044 flops | `make synth` |
-| Routed layout, 2 ports x 16 queues, 1,024 streams, 128 groups, 256 descriptors | no negative slack, no DRC, all nets routed | setup +208.3 / +497.9 ps, hold +15.2 / +16.4 ps (slow / fast corner), 0 DRC, 0 unrouted, 123,494 cells, 2,978 hold buffers | `make pnr` |
+| Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +2.9 ps layout estimate, +94.5 ps plain timing | `make synth` |
+| Area and size, full size | | 66,502 um2 (macros 35,878), 224,406 cells, 36,044 flops | `make synth` |
+| Routed layout, 2 ports x 16 queues, 1,024 streams, 128 groups, 256 descriptors | no negative slack, no DRC, all nets routed | setup +211.7 / +500.7 ps, hold +28.0 / +16.3 ps (slow / fast corner), 0 DRC, 0 unrouted, 123,855 cells, 4,380 hold buffers | `make pnr` |
 | Routed netlist equal to the RTL at that size | proved | equivalent | `make pnr` |
-| Routed layout of the descriptor manager alone, 128 queues, 4,096 descriptors | no negative slack, no DRC, all nets routed | setup +140.8 / +440.1 ps, hold +49.4 / +16.6 ps (slow / fast corner), 0 DRC, 0 unrouted, 33,046 cells; routed netlist proved equal to its RTL | `make pnr` |
+| Routed layout of the descriptor manager alone, 128 queues, 4,096 descriptors | no negative slack, no DRC, all nets routed | setup +189.1 / +453.4 ps, hold +55.3 / +14.8 ps (slow / fast corner), 0 DRC, 0 unrouted, 32,784 cells; routed netlist proved equal to its RTL | `make pnr` |
 | Worked example of stream 17 on the synthesized and routed netlists | passes | passes on both, and on the RTL | `make pnr` |
 | Reset of the netlists from X | every control output known | passes on both | `make pnr` |
 | Proofs and covers at the formal sizes | all pass | 19 of 19: 11 bounded proofs at depths 7 to 32 and 8 covers | `make formal` |
@@ -128,10 +128,11 @@ most runs.
 | CI, `.ci/run` on a clean clone with an empty `HOME`, both blocks | about half an hour | passed in 18 min 25 s on the 8-core machine, with 209 test runs, 39 proofs, 209 coverage runs and 60 mutants | `.ci/run` |
 
 The two synthesis slacks bracket the result. The estimate places buffers on
-high-fanout nets as the layout does, while the plain timing leaves them
-unbuffered. The worst estimated path is the APB read data, and the worst plain
-path is the descriptor credit count of the scheduler's stage B. Results of this
-synthesis move by up to about 110 ps between runs of nearly equal logic.
+high-fanout nets as the layout does, while the plain timing takes the netlist
+as synthesis left it. The worst path of both is the scheduler's length-times-rate
+multiply, from the S3 stage into its partial product. Every path from `rst_n`
+is timed like those of the other inputs. Results of this synthesis move by up
+to about 110 ps between runs of nearly equal logic.
 
 ## Known issues
 
@@ -144,6 +145,8 @@ synthesis move by up to about 110 ps between runs of nearly equal logic.
 | The class 0 gate's use of the class 1 idle flag is caught by one test only | A fault planted in a copy that ignored the idle and late flags was caught by `class1_late_install` and by the priority proof, but not by `class0_behind_class1` seed 1 or `class0_behind_class1_lag`. |
 | The watch follows local time only in steps under 2^40 LSB a cycle | The interface specification sets that limit; real time advances by about 2^17 LSB a cycle. |
 | A pending head more than 2^44 + 2^40 LSB ahead of local time at install is offered at once | No eligibility time the scheduler assigns can be that far ahead; the window is the specification's. |
+| The occupancy bound of `NUM_QUEUES + 8` cycles may not hold once a data bank is used up | In the descriptor manager an enqueue can then hold the next fetch for a cycle (`read_hold`), which also holds the next dequeue, so by reasoning the bound can grow by up to about `NUM_QUEUES` cycles. `read_hold` was never high in the 14 test runs that a probe watched, and the install bound at the ports is stated only while the queues hold fewer than `NUM_DESCRIPTORS / 2 - 1` frames. |
+| The release and install bounds at the ports rest partly on reasoning | Transfer to release (11 cycles with an empty FIFO) and to install (13 cycles, or 7 after the offer ahead) were measured with a probe over 14 test runs. The extra delay of a command or sweep on the descriptor's own stream, up to 18 cycles each, was derived from the pipeline and not reached by a test. |
 
 ## FRER engine
 
@@ -211,12 +214,12 @@ the pipeline are described in `dv/model/README.rst`.
 | Ingress ready low at line rate, 64-byte frames on all ports, two copies of each | under 1 % of cycles | 0.000 %, all 38.69 million descriptors a second accepted | `make test_frer TEST=frer_line_rate` |
 | Latency from acceptance, empty ingress FIFO, empty and ready output, worst over every test | at most 24 cycles | 15 cycles (14 at line rate) | `make test_frer` (`latency_max`) |
 | Verdicts, counters and events equal to the reference model | no mismatch | none: 41 top-level tests in 64 runs and 15 pipeline tests in 32 runs pass | `make test_frer` |
-| Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +65.8 ps layout estimate, +81.1 ps plain timing of unbuffered nets | `make synth_frer` |
-| Area and size, full size | | 39,424 um2 (macros 33,023, twelve 256 x 256 RAMs), 44,149 cells, 10,859 flops | `make synth_frer` |
+| Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +25.0 ps layout estimate, +21.7 ps plain timing | `make synth_frer` |
+| Area and size, full size | | 39,424 um2 (macros 33,023, twelve 256 x 256 RAMs), 44,601 cells, 10,859 flops | `make synth_frer` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90 %, every point | 99.7 % of lines (320 of 321), 100 % of branches (224 of 224), 64 of 64 cover points, over 96 runs | `make coverage` |
 | Proofs and covers at 2 functions a table, history length 4, 4-bit sequence numbers | all pass | 20 of 20: 12 bounded proofs at depths 17 to 300, 2 unbounded proofs of the sweep bound and 6 covers | `make formal` |
 | Mutants, 30 one-line RTL faults | every one killed, proved equivalent or waived (at most two) | 30 killed | `make mutants` |
-| Routed layout, whole at release size | no negative slack, no DRC, all nets routed | setup +284.7 / +598.0 ps, hold +22.4 / +16.6 ps (slow / fast corner), 0 DRC, 0 unrouted, 52,093 cells, 3,607 hold buffers | `make pnr` |
+| Routed layout, whole at release size | no negative slack, no DRC, all nets routed | setup +280.5 / +622.1 ps, hold +26.7 / +16.1 ps (slow / fast corner), 0 DRC, 0 unrouted, 51,415 cells, 3,308 hold buffers | `make pnr` |
 | Routed netlist equal to the RTL | proved | equivalent | `make pnr` |
 | Worked example on the synthesized and routed netlists | passes | passes on both, and on the RTL | `make pnr` |
 | Reset of the netlists from X | every control output known | passes on both | `make pnr` |
@@ -234,7 +237,7 @@ the pipeline are described in `dv/model/README.rst`.
 | One RTL line is not covered | The `default` arm of the register unit's APB state machine is taken only when its state register holds an unused encoding, which no run gives it. |
 | `$assertoff` acts on every assertion in Verilator | Verilator ignores the scope it names. In the pipeline bench all assertions are in the four recovery checkers, so `recover_counter_wrap` turns off the same ones in both simulators. |
 | How close the tests come to the sweep bounds was not measured | Every test checks both bounds. At the release size the sweep gap bound is 256 cycles and the visit bound 262,144 cycles, and the longest gap and visit seen in the tests were not recorded. The proofs reach both bounds exactly at their small size. |
-| The timing margin of the compound pipeline moves between runs | Both slacks are positive, but the same recovery RTL gave +4.8 ps plain and +33.1 ps estimated before the FIFOs moved into the library, and +81.1 and +65.8 ps after. Synthesis trades spare time for area, and results move by up to about 100 ps between runs of nearly equal logic. The worst estimated path runs from the compound pipeline's C2 stage into its C3 row, and the worst plain path from its C3 base into the C4 difference. |
+| The timing margin of the compound pipeline moves between runs | Both slacks are positive, but the same recovery RTL gave +4.8 ps plain and +33.1 ps estimated before the FIFOs moved into the library, +81.1 and +65.8 ps after, and +21.7 and +25.0 ps once `rst_n` was timed as a data input. Synthesis trades spare time for area, and results move by up to about 100 ps between runs of nearly equal logic. The worst estimated path runs from the register unit's command stage into the compound pipeline's C3 row, and the worst plain path from its C3 base into the C4 difference. |
 | The pipeline model never has colliding tokens in both tables at once | To fit its five-minute budget, only one table takes commands in each live scenario and the other stays unconfigured, and the latent test runs on every token rather than at deadlines (`dv/model/README.rst`). The pipeline bench's random and distance tests run both tables together. |
 | The model is lenient on the overflow flag after a clear | Once any event can have been dropped, the reference model accepts a set overflow flag for the rest of the run, even after an `EVENT_CLEAR`. `frer_event_clear_drop` checks the flag after each clear itself. The cycle in which a drop meets a clear cannot be seen at the ports, so that test sweeps the write across it and checks the limits on both sides. |
 | Lowering `TICK_PERIOD` is not checked against configured functions | The latent period check uses the tick period at the command, so firmware sets the tick period before it configures latent error detection, as the specification says. |

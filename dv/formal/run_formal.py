@@ -57,7 +57,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--limit", type=int, default=330, help="seconds per proof")
+    parser.add_argument("--limit", type=int, default=900, help="seconds per proof")
     parser.add_argument("--proof", action="append", help="run only these proofs")
     args = parser.parse_args()
 

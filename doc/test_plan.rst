@@ -296,8 +296,9 @@ a second instance of the block at the formal size (2 x 2 queues, 4 streams and
 are never offered in the same cycle, because a class 0 offer is made only while
 its port has no eligible class 1 head, so that case has no cover point either.
 
-A full ``make coverage`` run merged all 102 runs of the lists (60 top-level
-and 42 unit runs), and every run passed in Verilator. It reached 99.8% of lines
-(461 of 462), 100% of branches (438 of 438) and all 100 cover points. The line
-not reached is the epoch of an eligibility time that falls before the latest
-wrap of local time, in the write-back stage of the scheduler.
+A full ``make coverage`` run merged all 115 runs of the shaper's lists, and
+every run passed in Verilator. It reached 99.4% of lines (480 of 483), 100% of
+branches (458 of 458) and all 101 cover points. The lines not reached are the
+epoch of an eligibility time that falls before the latest wrap of local time,
+in the write-back stage of the scheduler, and the headers of the two type
+classes in the package, which hold no logic.

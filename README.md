@@ -112,9 +112,10 @@ most runs.
 | Long-term rate at 0.1 ns per bit, 100,000 frames | never above, at most 1 ppm below | -0.498 ppm | `make test TEST=rate_accuracy_fast` |
 | Long-term rate at 1.0, 8.0 and 500/3 ns per bit, 100,000 frames each | never above, at most 1 ppm below | 0.000, 0.000 and -0.0002 ppm | `make test TEST=rate_accuracy_slow` |
 | Long-term rate, frames one burst long near 10 Gb/s | never above, at most 1 ppm below | -0.582 ppm (`rate_accuracy_fast`), -0.806 ppm (`burst_long_rate`) | `make test TEST=rate_accuracy_fast`, `make test TEST=burst_long_rate` |
+| Frames' share of the pipeline slots with the relay saturated by one stream, at the lowest sweep interval | line rate (38.7 Mfps needs about one slot in six) | 87.15 % of one frame every two cycles at interval 16, 88.20 % at 17, 99.80 % at 1,024 | `make test TEST=sweep_short_interval` |
 | Flop-cycles with the bank enable active, 10 % load on 200 streams | at most 12 % | 2.62 % | `make test TEST=power_10pct` |
 | SRAM select, busiest RAM, same load | at most 5 % of cycles | 1.85 % (group RAM), 1.65 % (stream RAM) | `make test TEST=power_10pct` |
-| Eligibility times bit-exact with the model, (b, r) curve of every stream | no mismatch, no excess | none in any test, 113 of 113 runs pass | `make test` |
+| Eligibility times bit-exact with the model, (b, r) curve of every stream | no mismatch, no excess | none in any test, 115 of 115 runs pass | `make test` |
 | Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +2.9 ps layout estimate, +94.5 ps plain timing | `make synth` |
 | Area and size, full size | | 66,502 um2 (macros 35,878), 224,406 cells, 36,044 flops | `make synth` |
 | Routed layout, 2 ports x 16 queues, 1,024 streams, 128 groups, 256 descriptors | no negative slack, no DRC, all nets routed | setup +211.7 / +500.7 ps, hold +28.0 / +16.3 ps (slow / fast corner), 0 DRC, 0 unrouted, 123,855 cells, 4,380 hold buffers | `make pnr` |
@@ -123,9 +124,9 @@ most runs.
 | Worked example of stream 17 on the synthesized and routed netlists | passes | passes on both, and on the RTL | `make pnr` |
 | Reset of the netlists from X | every control output known | passes on both | `make pnr` |
 | Proofs and covers at the formal sizes | all pass | 19 of 19: 11 bounded proofs at depths 7 to 32 and 8 covers | `make formal` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90 %, every point | 99.4 % of lines (481 of 484), 100 % of branches (452 of 452), 100 of 100 cover points, over 113 runs | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90 %, every point | 99.4 % of lines (480 of 483), 100 % of branches (458 of 458), 101 of 101 cover points, over 115 runs | `make coverage` |
 | Mutants, 30 one-line RTL faults | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent (m07), none waived | `make mutants` |
-| CI, `.ci/run` on a clean clone with an empty `HOME`, both blocks | about half an hour | passed in 18 min 25 s on the 8-core machine, with 209 test runs, 39 proofs, 209 coverage runs and 60 mutants | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty `HOME`, both blocks | about half an hour | passed in 44 min 35 s on the 8-core machine, with 211 test runs, 39 proofs, 211 coverage runs and 60 mutants | `.ci/run` |
 
 The two synthesis slacks bracket the result. The estimate places buffers on
 high-fanout nets as the layout does, while the plain timing takes the netlist
@@ -138,6 +139,7 @@ to about 110 ps between runs of nearly equal logic.
 
 | Issue | Reason |
 |---|---|
+| CI takes longer than the aim of half an hour | The clean-clone `.ci/run` took 44 min 35 s. Coverage (30 min) and then the mutants run on the critical path, and the slowest simulations (`rate_accuracy_fast`, `rate_accuracy_slow`, `burst_long_rate`, `frer_tick_wrap_traffic`) each took ten minutes or more while every core was busy. |
 | Full-size block layout not run | The full design is about 223,000 cells, so `make pnr` lays out the block at 2 ports x 16 queues with full stream and group tables and 256 descriptors, and lays out the descriptor manager alone at release size (128 queues, 4,096 descriptors, sixteen register-file macros), as the sign-off rules allow past 40,000 cells. |
 | The layout times every input against one tree latency for both corners | The virtual input clock takes the latency of our own tree, and the router applies one value to both corners, so input paths are timed a little pessimistically. |
 | The proofs are bounded, and the descriptor proofs stop short of a full pool | k-induction with invariants for every descriptor did not close on the descriptor harness, nor PDR on the egress harness. The descriptor proofs end before all 16 descriptors can be in use (step 18), which the covers reach beyond the proof depth. The early proofs stop before the fire and re-arm case, and the bound proof checks heads whose bound starts by cycle 2. Each proof states its mode and depth in `dv/formal/README.rst`. The full top and the registers are covered by simulation only. |

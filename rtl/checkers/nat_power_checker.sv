@@ -109,7 +109,6 @@ module nat_power_checker #(
   assign accept = sweep_valid && sweep_ready;
   assign interval_checked = sweep_interval >= SWEEP_INTERVAL_MIN;
 
-
   // Due cycles of the pending visits
   localparam int unsigned CYCLE_W = 32;
   localparam int unsigned VISIT_DEPTH = 4;

@@ -174,6 +174,13 @@ package nat_pkg;
     return {!carry[TIME_W], a ^ ~b ^ carry[TIME_W-1:0]};
   endfunction
 
+  // The e2f a token tests its bucket against. A sweep takes the largest the
+  // block accepts, so it keeps only buckets that a later WRITE raising e2f
+  // still finds full.
+  function automatic e2f_t bucket_e2f(logic sweep, e2f_t e2f);
+    return sweep ? E2F_W'(E2F_MAX) : e2f;
+  endfunction
+
   function automatic int unsigned width_of(int unsigned count);
     return (count > 1) ? $clog2(count) : 1;
   endfunction

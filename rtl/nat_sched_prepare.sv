@@ -227,10 +227,7 @@ module nat_sched_prepare
   end
 
   assign s4_deadline = time_sum(s4_meta.arrival, TIME_W'(s4_mrt) << TIME_FRAC_W, 1'b0);
-
-  // A sweep tests the bucket against the largest e2f the block accepts, so it
-  // keeps only buckets that a later WRITE raising e2f still finds full
-  assign s4_e2f = s4_meta.sweep ? E2F_W'(E2F_MAX) : s4_row.e2f;
+  assign s4_e2f = bucket_e2f(s4_meta.sweep, s4_row.e2f);
   assign s4_arrival_less_e2f = time_sum(s4_meta.arrival, ~TIME_W'(s4_e2f), 1'b1);
   assign s4_hit = snoop_write && snoop_stream == s4_meta.stream;
 
@@ -261,8 +258,7 @@ module nat_sched_prepare
     end
   end
 
-  // Sweeps take the largest e2f, as in S4
-  assign s5_e2f = s5_meta.sweep ? E2F_W'(E2F_MAX) : s5_row.e2f;
+  assign s5_e2f = bucket_e2f(s5_meta.sweep, s5_row.e2f);
 
   // A frame exactly one burst long takes L - e2f as zero, so a kept frame
   // leaves B at its own eligibility time instead of up to two LSB later.

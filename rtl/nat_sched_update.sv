@@ -141,11 +141,7 @@ module nat_sched_update
   // clock.
   assign sa_start_forward = time_sum(sw_token.row.bucket, sa_token.recovery, 1'b0);
   assign sa_start_read = time_sum(sa_token.row.bucket, sa_token.recovery, 1'b0);
-
-  // A sweep tests the bucket against the largest e2f the block accepts, so it
-  // keeps only buckets that a later WRITE raising e2f still finds full. The
-  // select stays on registered bits and feeds only these two sums.
-  assign sa_e2f = sa_token.meta.sweep ? E2F_W'(E2F_MAX) : sa_token.row.e2f;
+  assign sa_e2f = bucket_e2f(sa_token.meta.sweep, sa_token.row.e2f);
   assign sa_full_forward = time_sum(sw_token.row.bucket, TIME_W'(sa_e2f), 1'b0);
   assign sa_full_read = time_sum(sa_token.row.bucket, TIME_W'(sa_e2f), 1'b0);
   assign sa_start_double_forward = time_sum(sw_token.row.bucket, sa_token.double_difference, 1'b0);

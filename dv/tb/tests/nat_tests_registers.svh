@@ -622,9 +622,7 @@ task automatic test_refusals();
   // so reserved bits neither cause nor hide a refusal.
   set_sweep_interval(100);
   foreach (sweep_values[i]) begin
-    apb_write(REG_SWEEP_INTERVAL, sweep_values[i], error);
-    if (!error) tb_error($sformatf("sweep interval %h accepted", sweep_values[i]));
-    expect_status(ERROR_SWEEP_RANGE, $sformatf("sweep interval %h", sweep_values[i]));
+    expect_sweep_refused(sweep_values[i], $sformatf("sweep interval %h", sweep_values[i]));
     expect_read(REG_SWEEP_INTERVAL, 100, $sformatf("interval after %h was refused",
                                                    sweep_values[i]));
   end

@@ -11,7 +11,8 @@ the cover point that shows it was reached. Tests are run with
 scheduler and the descriptor manager are not listed here.
 
 Coverage is measured with ``make coverage``. It builds each testbench once in
-Verilator (the top-level bench and the two unit benches), runs every test and
+Verilator (the top-level bench, the same bench on the RAM macro models, and
+the two unit benches), runs every test and
 seed of the test lists against those builds, four at a time, merges the
 results and reports the line and branch coverage of the RTL, file by file,
 together with every cover point. The target is 90% of lines and of branches.
@@ -281,6 +282,40 @@ Registers
      - ``cover_gate_open``
    * - Power figures at 10% load
      - ``power_10pct``
+     - measured targets of ``power_10pct``
+
+RAM macros
+==========
+
+Synthesis and layout build every array of more than 4,096 bits from ASAP7
+macros, which the wrappers in ``rtl/lib`` tile in rows and columns. The other
+lists run the behavioural arrays of the wrappers, so ``test_list_asap7.txt``
+runs six top-level tests again with ``NAT_ASAP7_MACROS`` defined and the
+simulation models of the macros from ``rtl/lib/asap7`` (file list
+``dv/tb_asap7.f``). Such a run is named after its test with ``.asap7`` added,
+for example ``random.asap7``. At the release size the stream RAM has four rows
+of macros, and the link RAM and each free list have eight and four rows of
+register files. A read there selects its row from the address, and its data
+must come from that row until the next read, so the wrappers register the row
+of each read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Feature or risk
+     - Tests
+     - Cover point
+   * - Read data of a tiled RAM taken from the row of its own read, with reads
+       and writes in other rows in between
+     - ``random.asap7``, ``dr2_backlog.asap7``, ``line_rate.asap7``
+     - lines and branches of the wrappers' macro branches
+   * - A reset of the block in mid-traffic, which leaves the macro contents
+       as they were, and random initial contents
+     - ``reset_mid_traffic.asap7``, ``unconfigured_read_random_ram.asap7``
+     - ``register_accesses.read_point.result``
+   * - SRAM select share on the macros at 10% load
+     - ``power_10pct.asap7``
      - measured targets of ``power_10pct``
 
 Points left out and results

@@ -22,6 +22,15 @@ JUDGING = re.compile(rb"(?:TEST |METRIC |INFO test |FATAL|%Fatal)")
 Test = namedtuple("Test", "name seeds random_init top filelist", defaults=("nat_tb", "dv/tb.f"))
 
 
+def bench_test(test):
+    # A run of a test on a second file list of its bench is named test.variant
+    return test.name.partition(".")[0]
+
+
+def bench_name(test):
+    return Path(test.filelist).stem
+
+
 def read_list(path):
     # name seed [seed...] [random-init] [@ top filelist]
     tests = []
@@ -100,8 +109,8 @@ def build(test, folder, timeout):
     started = time.time()
     code = run(os.environ["NAT_SIM_BUILD"], log, timeout, build=folder, top=test.top,
                filelist=ROOT / test.filelist)
-    print(f"BUILD {test.top} in {time.time() - started:.0f} s", flush=True)
-    return "" if code == 0 else f"build of {test.top} failed (log {log})"
+    print(f"BUILD {bench_name(test)} in {time.time() - started:.0f} s", flush=True)
+    return "" if code == 0 else f"build of {bench_name(test)} failed (log {log})"
 
 
 def scan(log, name, metrics=None):
@@ -122,17 +131,17 @@ def scan(log, name, metrics=None):
 
 def judge(test, seed, logs, timeout, metrics):
     stem = logs / f"{test.name}_{seed}"
-    log = stem.with_suffix(".log")
+    log = logs / f"{stem.name}.log"
     for stale in logs.glob(f"{stem.name}.*"):
         stale.unlink()
     options = os.environ.get("NAT_SIM_RANDOM_INIT", "") if test.random_init else ""
     if test.random_init and not options:
         return "random-init asked for, but NAT_SIM_RANDOM_INIT is not set"
-    code = run(os.environ["NAT_SIM_CMD"], log, timeout, build=logs.parent / test.top, run=stem,
-               top=test.top, filelist=ROOT / test.filelist, seed=seed,
+    code = run(os.environ["NAT_SIM_CMD"], log, timeout, build=logs.parent / bench_name(test),
+               run=stem, top=test.top, filelist=ROOT / test.filelist, seed=seed,
                options=options.replace("{seed}", str(seed)),
-               plusargs=f"+TEST={test.name} +SEED={seed} +RATE_LOG={stem}.rates")
-    failed, error, passed = scan(log, test.name, metrics)
+               plusargs=f"+TEST={bench_test(test)} +SEED={seed} +RATE_LOG={stem}.rates")
+    failed, error, passed = scan(log, bench_test(test), metrics)
     if code is None:
         return f"timed out after {timeout} s"
     if failed or code != 0:
@@ -200,11 +209,14 @@ def main():
     # small benches fill the machine while the top-level bench still compiles
     counts = {"PASS ": 0, "FAIL ": 0, "KNOWN": 0}
     metrics = []
-    benches = {test.top: test for test in tests}
+    benches = {}
+    for test in tests:
+        if benches.setdefault(bench_name(test), test)[3:] != test[3:]:
+            raise SystemExit(f"two benches are named {bench_name(test)}, after their file lists")
     with ThreadPoolExecutor(max_workers=len(benches)) as builds, \
             ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        building = {builds.submit(build, test, folder / top, args.timeout): top
-                    for top, test in benches.items()}
+        building = {builds.submit(build, test, folder / bench, args.timeout): bench
+                    for bench, test in benches.items()}
         pending = set(building)
         while pending:
             done, pending = wait(pending, return_when=FIRST_COMPLETED)
@@ -212,7 +224,7 @@ def main():
                 if future in building:
                     built = future.result()
                     pending |= {pool.submit(one, test, seed, built) for test, seed in runs
-                                if test.top == building[future]}
+                                if bench_name(test) == building[future]}
                     continue
                 test, seed, reason, found, elapsed = future.result()
                 log = logs / f"{test.name}_{seed}.log"

@@ -10,18 +10,18 @@ the cover point that shows it was reached. Tests are run with
 ``make test TEST=<name>``. The formal proofs and the unit testbenches of the
 scheduler and the descriptor manager are not listed here.
 
-Coverage is measured with ``make coverage``. It builds each testbench once in
-Verilator (the top-level bench, the same bench on the RAM macro models, and
-the two unit benches), runs every test and
-seed of the test lists against those builds, four at a time, merges the
-results and reports the line and branch coverage of the RTL, file by file,
-together with every cover point. The target is 90% of lines and of branches.
-The cover points are in the testbench module ``nat_cover``, which is bound into
-``nat_tb``. Points that read the reference model classify each descriptor from
-the model counter it moved, so they show what the model decided, never what the
-design did. Since every test also runs in Verilator, a test that fails there
-alone is a failing test. It is listed with its reason in
-``dv/coverage/known_issues.txt``, and the run reports it as known.
+Coverage is measured with ``make coverage``. It builds each bench file list
+once in Verilator (the top-level bench, that bench with the RAM macro models,
+and the two unit benches), runs every test and seed of the test lists against
+those builds, one per core at a time, merges the results and reports the line
+and branch coverage of the RTL, file by file, together with every cover point.
+The target is 90% of lines and of branches. The cover points are in the
+testbench module ``nat_cover``, which is bound into ``nat_tb``. Points that
+read the reference model classify each descriptor from the model counter it
+moved, so they show what the model decided, never what the design did. Since
+every test also runs in Verilator, a test that fails there alone is a failing
+test. It is listed with its reason in ``dv/coverage/known_issues.txt``, and the
+run reports it as known.
 
 Coverage measure
 ================
@@ -289,15 +289,15 @@ RAM macros
 
 Synthesis and layout build every array of more than 4,096 bits from ASAP7
 macros, which the wrappers in ``rtl/lib`` tile in rows and columns. The other
-lists run the behavioural arrays of the wrappers, so ``test_list_asap7.txt``
-runs six top-level tests again with ``NAT_ASAP7_MACROS`` defined and the
-simulation models of the macros from ``rtl/lib/asap7`` (file list
+lists run the behavioural arrays of the wrappers. ``test_list_asap7.txt``
+therefore runs six top-level tests again with ``NAT_ASAP7_MACROS`` defined and
+the simulation models of the macros from ``rtl/lib/asap7`` (file list
 ``dv/tb_asap7.f``). Such a run is named after its test with ``.asap7`` added,
 for example ``random.asap7``. At the release size the stream RAM has four rows
 of macros, and the link RAM and each free list have eight and four rows of
-register files. A read there selects its row from the address, and its data
-must come from that row until the next read, so the wrappers register the row
-of each read.
+register files. A read selects its row from the address, but its data arrives a
+cycle later, when the address may already point to another row. The wrappers
+therefore register the row of each read and keep it until the next read.
 
 .. list-table::
    :header-rows: 1
@@ -313,7 +313,7 @@ of each read.
    * - A reset of the block in mid-traffic, which leaves the macro contents
        as they were, and random initial contents
      - ``reset_mid_traffic.asap7``, ``unconfigured_read_random_ram.asap7``
-     - ``register_accesses.read_point.result``
+     - none, the runs' own checks
    * - SRAM select share on the macros at 10% load
      - ``power_10pct.asap7``
      - measured targets of ``power_10pct``

@@ -32,7 +32,7 @@ def bench_name(test):
 
 
 def read_list(path):
-    # name seed [seed...] [random-init] [@ top filelist]
+    # name seed [seed...] [random-init] [@ top filelist], where name may be test.variant
     tests = []
     for line in Path(path).read_text().splitlines():
         words, _, bench = line.split("#", 1)[0].partition("@")

@@ -185,7 +185,8 @@ def main():
                        if args.known is None else args.known)
     if args.test:
         tests = [test for test in tests if test.name == args.test]
-        if not tests and args.seed is not None:
+        # An unlisted test runs on the top-level bench, but a variant only on its listed bench
+        if not tests and args.seed is not None and "." not in args.test:
             tests = [Test(args.test, [], False)]
     if args.seed is not None:
         tests = [test._replace(seeds=[args.seed]) for test in tests]

@@ -331,9 +331,12 @@ a second instance of the block at the formal size (2 x 2 queues, 4 streams and
 are never offered in the same cycle, because a class 0 offer is made only while
 its port has no eligible class 1 head, so that case has no cover point either.
 
-A full ``make coverage`` run merged all 115 runs of the shaper's lists, and
-every run passed in Verilator. It reached 99.4% of lines (480 of 483), 100% of
-branches (458 of 458) and all 101 cover points. The lines not reached are the
-epoch of an eligibility time that falls before the latest wrap of local time,
-in the write-back stage of the scheduler, and the headers of the two type
-classes in the package, which hold no logic.
+A full ``make coverage`` run merged all 124 runs of the shaper's lists, and
+every run passed in Verilator. It reached 99.4% of lines (487 of 490), 99.6%
+of branches (488 of 490) and all 101 cover points. The lines not reached are
+the epoch of an eligibility time that falls before the latest wrap of local
+time, in the write-back stage of the scheduler, and the headers of the two
+type classes in the package, which hold no logic. The branches not reached are
+the single-row arms of the row selects in the macro branch of the two-port RAM
+wrapper. Every two-port RAM built from macros has more than one row at the
+release size.

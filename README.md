@@ -83,12 +83,15 @@ make -j2 -O coverage lint elab test formal mutants
 Make runs two targets at a time, so the Verilator coverage run of the whole
 suite goes on beside the others, and `-O` keeps each target's output together.
 `make test TEST=wrap SEED=3` runs one test with one seed and ends with its
-measured figures and their targets. `make coverage` runs every test and seed of
-the lists again in Verilator and reports line, branch and cover-point coverage.
-Other targets are `make formal`, `make mutants`, `make synth` and `make pnr`.
-Inside each target the jobs follow the machine's cores (`nproc`): the coverage
-build and runs use every core, and the tests, mutants and proofs half of them.
-The tools and their versions are listed in `tools/README.rst`.
+measured figures and their targets. Six top-level tests run a second time on the
+simulation models of the ASAP7 RAM macros, as synthesis builds the RAMs, under
+names such as `random.asap7` (`dv/tests/test_list_asap7.txt`). `make coverage`
+runs every test and seed of the lists again in Verilator and reports line,
+branch and cover-point coverage. Other targets are `make formal`, `make
+mutants`, `make synth` and `make pnr`. Inside each target the jobs follow the
+machine's cores (`nproc`): the coverage build and runs use every core, and the
+tests, mutants and proofs half of them. The tools and their versions are listed
+in `tools/README.rst`.
 
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal`,
 `make mutants` and `make pnr` check both blocks. The FRER engine also builds and
@@ -115,7 +118,7 @@ most runs.
 | Frames' share of the pipeline slots with the relay saturated by one stream, at the lowest sweep interval | line rate (38.7 Mfps needs about one slot in six) | 87.15 % of one frame every two cycles at interval 16, 88.20 % at 17, 99.80 % at 1,024 | `make test TEST=sweep_short_interval` |
 | Flop-cycles with the bank enable active, 10 % load on 200 streams | at most 12 % | 2.62 % | `make test TEST=power_10pct` |
 | SRAM select, busiest RAM, same load | at most 5 % of cycles | 1.85 % (group RAM), 1.65 % (stream RAM) | `make test TEST=power_10pct` |
-| Eligibility times bit-exact with the model, (b, r) curve of every stream | no mismatch, no excess | none in any test, 115 of 115 runs pass | `make test` |
+| Eligibility times bit-exact with the model, (b, r) curve of every stream | no mismatch, no excess | none in any test, 124 of 124 runs pass, 9 of them on the RAM macro models | `make test` |
 | Worst setup slack, full size, slow corner, 480 MHz | 0 ps or more | +2.9 ps layout estimate, +94.5 ps plain timing | `make synth` |
 | Area and size, full size | | 66,502 um2 (macros 35,878), 224,406 cells, 36,044 flops | `make synth` |
 | Routed layout, 2 ports x 16 queues, 1,024 streams, 128 groups, 256 descriptors | no negative slack, no DRC, all nets routed | setup +211.7 / +500.7 ps, hold +28.0 / +16.3 ps (slow / fast corner), 0 DRC, 0 unrouted, 123,855 cells, 4,380 hold buffers | `make pnr` |
@@ -124,9 +127,9 @@ most runs.
 | Worked example of stream 17 on the synthesized and routed netlists | passes | passes on both, and on the RTL | `make pnr` |
 | Reset of the netlists from X | every control output known | passes on both | `make pnr` |
 | Proofs and covers at the formal sizes | all pass | 19 of 19: 11 bounded proofs at depths 7 to 32 and 8 covers | `make formal` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90 %, every point | 99.4 % of lines (480 of 483), 100 % of branches (458 of 458), 101 of 101 cover points, over 115 runs | `make coverage` |
-| Mutants, 30 one-line RTL faults | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent (m07), none waived | `make mutants` |
-| CI, `.ci/run` on a clean clone with an empty `HOME`, both blocks | about half an hour | passed in 44 min 35 s on the 8-core machine, with 211 test runs, 39 proofs, 211 coverage runs and 60 mutants | `.ci/run` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90 %, every point | 99.4 % of lines (487 of 490), 99.6 % of branches (488 of 490), 101 of 101 cover points, over 124 runs | `make coverage` |
+| Mutants, 30 drawn one-line RTL faults and 2 in the RAM wrappers | every one killed, proved equivalent or waived (at most two) | 31 killed, 1 proved equivalent (m07), none waived | `make mutants` |
+| CI, `.ci/run` on a clean clone with an empty `HOME`, both blocks | about half an hour | passed in 10 min 51 s on the 8-core machine, with 220 test runs, 39 proofs, 220 coverage runs and 62 mutants | `.ci/run` |
 
 The two synthesis slacks bracket the result. The estimate places buffers on
 high-fanout nets as the layout does, while the plain timing takes the netlist
@@ -139,11 +142,13 @@ to about 110 ps between runs of nearly equal logic.
 
 | Issue | Reason |
 |---|---|
-| CI takes longer than the aim of half an hour | The clean-clone `.ci/run` took 44 min 35 s. Coverage (30 min) and then the mutants run on the critical path, and the slowest simulations (`rate_accuracy_fast`, `rate_accuracy_slow`, `burst_long_rate`, `frer_tick_wrap_traffic`) each took ten minutes or more while every core was busy. |
+| CI can take longer than the aim of half an hour | The clean-clone `.ci/run` took 10 min 51 s with this suite, but 44 min 35 s with the nearly equal suite of the previous commits. The longest proof, `sched_forwarding`, took 150 s in the later run against 365 s alone before, so the speed of the shared machine moved more than the suite did. Coverage and then the mutants run on the critical path. |
 | Full-size block layout not run | The full design is about 223,000 cells, so `make pnr` lays out the block at 2 ports x 16 queues with full stream and group tables and 256 descriptors, and lays out the descriptor manager alone at release size (128 queues, 4,096 descriptors, sixteen register-file macros), as the sign-off rules allow past 40,000 cells. |
 | The layout times every input against one tree latency for both corners | The virtual input clock takes the latency of our own tree, and the router applies one value to both corners, so input paths are timed a little pessimistically. |
 | The proofs are bounded, and the descriptor proofs stop short of a full pool | k-induction with invariants for every descriptor did not close on the descriptor harness, nor PDR on the egress harness. The descriptor proofs end before all 16 descriptors can be in use (step 18), which the covers reach beyond the proof depth. The early proofs stop before the fire and re-arm case, and the bound proof checks heads whose bound starts by cycle 2. Each proof states its mode and depth in `dv/formal/README.rst`. The full top and the registers are covered by simulation only. |
-| Three RTL lines are not fully covered | In `rtl/nat_sched_writeback.sv` the arm that gives an eligibility time from before the latest wrap of local time the previous epoch is never taken, because no test processes such a frame in the cycles just after a wrap. The other two are the headers of the two type classes in `rtl/nat_pkg.sv`, which hold no logic. |
+| Three RTL lines and two branches are not fully covered | In `rtl/nat_sched_writeback.sv` the arm that gives an eligibility time from before the latest wrap of local time the previous epoch is never taken, because no test processes such a frame in the cycles just after a wrap. The other two lines are the headers of the two type classes in `rtl/nat_pkg.sv`, which hold no logic. The two branches are the single-row arms of the read and write row selects in the macro branch of `rtl/lib/nat_ram_1r1w.sv`. Both two-port RAMs built from macros, the link RAM and the free lists, have more than one row. |
+| Five one-line faults in the RAM wrappers' macro branches pass every test | A probe applied 20 faults to the macro branches of `nat_ram_sp` and `nat_ram_1r1w` in copies and ran `test_list_asap7.txt`. 15 were caught. The other five (a macro held enabled, or the read row updated on writes or on every cycle) change the read data only from the second cycle after a read on. Every unit takes its read data in the cycle after the read, so no output can show them. They break the wrappers' rule that read data holds until the next read, which only a test of the wrapper alone could check. |
+| `curve_frames 0` is printed against a target of 1 for some register tests | The rate logs of `apb_errors`, `refusals`, `register_reset_values`, `apb_with_traffic` and `first_cycle_after_reset` hold no offered frame, and the runner accepts an empty log on purpose, so the line is printed but not judged. `apb_with_traffic` checks the frames of its one stream against an exact update of its own. |
 | The class 0 gate's use of the class 1 idle flag is caught by one test only | A fault planted in a copy that ignored the idle and late flags was caught by `class1_late_install` and by the priority proof, but not by `class0_behind_class1` seed 1 or `class0_behind_class1_lag`. |
 | The watch follows local time only in steps under 2^40 LSB a cycle | The interface specification sets that limit; real time advances by about 2^17 LSB a cycle. |
 | A pending head more than 2^44 + 2^40 LSB ahead of local time at install is offered at once | No eligibility time the scheduler assigns can be that far ahead; the window is the specification's. |
@@ -242,4 +247,5 @@ the pipeline are described in `dv/model/README.rst`.
 | The timing margin of the compound pipeline moves between runs | Both slacks are positive, but the same recovery RTL gave +4.8 ps plain and +33.1 ps estimated before the FIFOs moved into the library, +81.1 and +65.8 ps after, and +21.7 and +25.0 ps once `rst_n` was timed as a data input. Synthesis trades spare time for area, and results move by up to about 100 ps between runs of nearly equal logic. The worst estimated path runs from the register unit's command stage into the compound pipeline's C3 row, and the worst plain path from its C3 base into the C4 difference. |
 | The pipeline model never has colliding tokens in both tables at once | To fit its five-minute budget, only one table takes commands in each live scenario and the other stays unconfigured, and the latent test runs on every token rather than at deadlines (`dv/model/README.rst`). The pipeline bench's random and distance tests run both tables together. |
 | The model is lenient on the overflow flag after a clear | Once any event can have been dropped, the reference model accepts a set overflow flag for the rest of the run, even after an `EVENT_CLEAR`. `frer_event_clear_drop` checks the flag after each clear itself. The cycle in which a drop meets a clear cannot be seen at the ports, so that test sweeps the write across it and checks the limits on both sides. |
+| The recovery RAMs run on the macro models only in the netlist test of `make pnr` | At the release size the member and compound tables are tiled from four and two rows of 256 x 256 macros. No FRER test list runs with `NAT_ASAP7_MACROS`, so in CI the wrappers' macro branches are run by the shaper's macro tests alone. |
 | Lowering `TICK_PERIOD` is not checked against configured functions | The latent period check uses the tick period at the command, so firmware sets the tick period before it configures latent error detection, as the specification says. |

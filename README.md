@@ -87,8 +87,8 @@ measured figures and their targets. Six top-level tests run a second time on the
 simulation models of the ASAP7 RAM macros, as synthesis builds the RAMs, under
 names such as `random.asap7` (`dv/tests/test_list_asap7.txt`). `make coverage`
 runs every test and seed of the lists again in Verilator and reports line,
-branch and cover-point coverage. Other targets are `make formal`, `make
-mutants`, `make synth` and `make pnr`. Inside each target the jobs follow the
+branch and cover-point coverage. Other targets are `make formal`,
+`make mutants`, `make synth` and `make pnr`. Inside each target the jobs follow the
 machine's cores (`nproc`): the coverage build and runs use every core, and the
 tests, mutants and proofs half of them. The tools and their versions are listed
 in `tools/README.rst`.

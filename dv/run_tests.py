@@ -212,7 +212,8 @@ def main():
     metrics = []
     benches = {}
     for test in tests:
-        if benches.setdefault(bench_name(test), test)[3:] != test[3:]:
+        first = benches.setdefault(bench_name(test), test)
+        if (first.top, first.filelist) != (test.top, test.filelist):
             raise SystemExit(f"two benches are named {bench_name(test)}, after their file lists")
     with ThreadPoolExecutor(max_workers=len(benches)) as builds, \
             ThreadPoolExecutor(max_workers=args.jobs) as pool:
